@@ -1,0 +1,789 @@
+=========================
+awl slice interface
+=========================
+
+The slice is one bank of a sliced last-level cache. It holds 2 MiB in 2,048 sets of 16 ways with
+64-byte lines, keeps up to 64 line misses in flight, and serves three requesters: cores (reads and
+write-backs), I/O agents that stash lines into the cache, and software through APB registers.
+Memory sits behind an AXI4 master port. Everything runs on one clock, ``i_clk``, with one
+synchronous active-low reset, ``i_rst_n``.
+
+Every request is serialized through one tag pipeline that makes one decision per cycle. The cycle
+in which an operation leaves the pipeline with its decision is its commit, and the order of commits
+is the slice order. Every read returns the data of the last write to its line that committed before
+it.
+
+This note gives everything seen at the ports and registers, then the interfaces between the units
+inside the slice. The register map is in the register map document (doc/registers.rst).
+
+Parameters
+==========
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``SETS``
+     - 2048
+     - sets, a power of two from 4 to 2048
+   * - ``WAYS``
+     - 16
+     - ways per set, 4 to 16
+   * - ``TRACKERS``
+     - 64
+     - line miss trackers, 4 to 64
+   * - ``WB_ENTRIES``
+     - 16
+     - write-back buffer entries, 4 to 16
+   * - ``RD_CREDITS``, ``WB_CREDITS``, ``ST_CREDITS``
+     - 16, 8, 8
+     - credits of each request class, at most 16
+
+The formal build uses ``SETS = 4``, ``WAYS = 4``, ``TRACKERS = 4``. The layout build uses
+``SETS = 256``. Fixed widths and encodings are in ``rtl/awl_pkg.sv``.
+
+Addresses
+=========
+
+A byte address is 48 bits. The line address is ``addr[47:6]`` (42 bits). With ``S = log2(SETS)``,
+the set index is ``addr[6+S-1:6]`` and the tag is ``addr[47:6+S]`` (31 bits at full size).
+
+Slice hash
+----------
+
+The upstream interconnect sends a line to slice ``slice_of(line)``, the XOR of the line address
+folded into 5 bits::
+
+   slice_of(line)[k] = XOR of line[i] for every i in 0..41 with i mod 5 == k
+
+A request whose line hashes to a slice other than ``i_slice_id`` is misrouted (see Errors). The
+testbench generates addresses with the same function, ``awl_pkg::slice_of``.
+
+Ports
+=====
+
+Clock, reset and identity
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_clk``
+     - in
+     - 1
+     - clock, 480 MHz target
+   * - ``i_rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``i_slice_id``
+     - in
+     - 5
+     - this slice's number, static while out of reset
+   * - ``o_irq``
+     - out
+     - 1
+     - interrupt, level, high while any enabled interrupt status bit is set
+
+Core request and write data
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_creq_valid``, ``o_creq_ready``
+     - in, out
+     - 1, 1
+     - request handshake
+   * - ``i_creq_addr``
+     - in
+     - 48
+     - byte address, bits 5:0 ignored
+   * - ``i_creq_opcode``
+     - in
+     - 2
+     - 0 read, 1 full-line write, 2 partial write, 3 reserved
+   * - ``i_creq_pid``
+     - in
+     - 5
+     - partition ID
+   * - ``i_creq_src``
+     - in
+     - 8
+     - source ID, returned with the response or completion
+   * - ``i_creq_tag``
+     - in
+     - 6
+     - request tag, returned with the response or completion
+   * - ``i_cwd_valid``, ``o_cwd_ready``
+     - in, out
+     - 1, 1
+     - write-data handshake
+   * - ``i_cwd_data``
+     - in
+     - 256
+     - one half line, beat 0 holds bytes 0 to 31
+   * - ``i_cwd_be``
+     - in
+     - 32
+     - byte enables, used by partial writes only
+   * - ``i_cwd_last``
+     - in
+     - 1
+     - high on beat 1
+
+Core response and completion
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``o_crsp_valid``, ``i_crsp_ready``
+     - out, in
+     - 1, 1
+     - read response handshake
+   * - ``o_crsp_data``
+     - out
+     - 256
+     - beat 0 holds bytes 0 to 31
+   * - ``o_crsp_src``, ``o_crsp_tag``
+     - out
+     - 8, 6
+     - source ID and tag of the read
+   * - ``o_crsp_status``
+     - out
+     - 2
+     - 0 OK, 1 ERR, 2 POISON, the same on both beats
+   * - ``o_crsp_last``
+     - out
+     - 1
+     - high on beat 1
+   * - ``o_ccmp_valid``, ``i_ccmp_ready``
+     - out, in
+     - 1, 1
+     - write completion handshake
+   * - ``o_ccmp_src``, ``o_ccmp_tag``
+     - out
+     - 8, 6
+     - source ID and tag of the write
+   * - ``o_ccmp_status``
+     - out
+     - 2
+     - 0 OK, 1 ERR
+
+Credit returns
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``o_crd_rd``
+     - out
+     - 1
+     - one RD credit returned per cycle high
+   * - ``o_crd_wb``
+     - out
+     - 1
+     - one WB credit returned per cycle high
+   * - ``o_crd_st``
+     - out
+     - 1
+     - one ST credit returned per cycle high
+
+Stash request, data and completion
+----------------------------------
+
+The stash port has the core port's format with two more request fields.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_sreq_valid``, ``o_sreq_ready``
+     - in, out
+     - 1, 1
+     - request handshake
+   * - ``i_sreq_addr``, ``i_sreq_opcode``, ``i_sreq_pid``, ``i_sreq_src``, ``i_sreq_tag``
+     - in
+     - 48, 2, 5, 8, 6
+     - as on the core port; only opcodes 1 and 2 are legal
+   * - ``i_sreq_hint``
+     - in
+     - 1
+     - stash field: 0 LLC only, 1 LLC plus a prefetch hint
+   * - ``i_sreq_core``
+     - in
+     - 6
+     - core that receives the hint
+   * - ``i_swd_valid``, ``o_swd_ready``, ``i_swd_data``, ``i_swd_be``, ``i_swd_last``
+     - in, out
+     - 1, 1, 256, 32, 1
+     - stash write data, as ``i_cwd_*``
+   * - ``o_scmp_valid``, ``i_scmp_ready``, ``o_scmp_src``, ``o_scmp_tag``, ``o_scmp_status``
+     - out, in
+     - 1, 1, 8, 6, 2
+     - stash completion, as ``o_ccmp_*``
+
+Hint
+----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``o_hint_valid``, ``i_hint_ready``
+     - out, in
+     - 1, 1
+     - hint handshake
+   * - ``o_hint_core``
+     - out
+     - 6
+     - target core
+   * - ``o_hint_line``
+     - out
+     - 42
+     - line address of the stashed line
+
+AXI4 master
+-----------
+
+All five channels are standard AXI4 with 48-bit addresses, 256-bit data and 4-bit IDs. Ports are
+named ``o_axi_<signal>`` for outputs and ``i_axi_<signal>`` for inputs (``o_axi_awid``,
+``i_axi_awready``, ``o_axi_wdata``, ``i_axi_bresp``, ``i_axi_rdata`` and so on). The slice drives
+these fixed values:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``AxLEN``, ``AxSIZE``, ``AxBURST``
+     - 1 (two beats), 5 (32 bytes), INCR
+   * - ``AxADDR[5:0]``
+     - 0, every burst is one whole line
+   * - ``AxLOCK``, ``AxPROT``, ``AxQOS``
+     - 0
+   * - ``AxCACHE``
+     - 4'b0011
+   * - ``ARID``
+     - tracker number mod 16
+   * - ``AWID``
+     - write-back entry number
+
+APB4 slave
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_apb_psel``, ``i_apb_penable``, ``i_apb_pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``i_apb_paddr``
+     - in
+     - 12
+     - byte address, bits 1:0 ignored
+   * - ``i_apb_pwdata``, ``i_apb_pstrb``, ``i_apb_pprot``
+     - in
+     - 32, 4, 3
+     - write data, strobes, protection (ignored)
+   * - ``o_apb_prdata``, ``o_apb_pready``, ``o_apb_pslverr``
+     - out
+     - 32, 1, 1
+     - read data, ready, error
+
+Transactions
+============
+
+Reads
+-----
+
+A read (core port, opcode 0) returns one line in two beats on the response channel. The beats of
+one response are contiguous, beat 0 first, and ``o_crsp_last`` marks beat 1. Responses to different
+reads can come in any order, also for reads to the same line. The status is the same on both beats:
+
+- OK: the data is the line's latest value in slice order.
+- POISON: at least one 64-bit word of the line had an uncorrectable error. The words without an
+  error carry good data, and the others carry what was read.
+- ERR: the request was misrouted or illegal, or the memory returned an error for the line. The data
+  is zero.
+
+Writes
+------
+
+A full-line write (opcode 1) replaces the line. A partial write (opcode 2) replaces the bytes whose
+enables are set and leaves the others. Each write has two data beats on its class's data channel.
+Write data is sent in request order, and the beats of a write can be sent in the cycle its request
+is accepted or later, never earlier. ``o_cwd_ready`` (``o_swd_ready``) is low while no accepted
+write is waiting for data. Byte enables are ignored for full-line writes.
+
+Every write gets exactly one completion once it has committed, with status OK, or ERR when it was
+misrouted or illegal. A completion says that every later read of the line, from any requester,
+returns this write's data or a later one. It does not say that the data has reached memory.
+
+Stashes
+-------
+
+A stash is a write on the stash port. What it does depends on the stash mode register
+(``CTRL.STASH_MODE``) and its partition:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stash mode
+     - Hit
+     - Full-line miss
+     - Partial miss
+   * - off
+     - line updated, dirty
+     - written to memory, no allocation
+     - written to memory, no allocation
+   * - LLC only
+     - line updated, dirty
+     - line allocated, dirty
+     - written to memory, no allocation
+   * - LLC plus hint
+     - as LLC only, then a hint if ``i_sreq_hint``
+     - as LLC only, then a hint if ``i_sreq_hint``
+     - written to memory, no allocation, no hint
+
+A full-line stash miss whose partition is at or over its maximum occupancy (whatever its enforcement
+mode) is written through to memory without allocating, and sends no hint. A stash allocation
+follows its partition's way mask and quota but ignores the partition's no-allocate policy.
+
+A hint is queued only after the stash's data has been written into the cache's data bank. The hint
+queue holds 32 hints. A new hint equal to a queued one (same line and core) is merged into it. A
+new hint that finds the queue full is dropped and counted (``HINT_DROP_COUNT``). A stalled hint
+channel never stalls a request.
+
+Flow control
+============
+
+Credits
+-------
+
+Requests come in three credit classes: RD (core reads and reserved opcodes), WB (core writes) and
+ST (stash port). A requester keeps one counter per class. It starts at zero, is incremented for
+every cycle the matching ``o_crd_*`` is high, and is decremented for every request sent in that
+class. A request is sent only with a credit of its class. The slice accepts every credited request
+in the cycle it is presented (``o_creq_ready`` and ``o_sreq_ready`` are high whenever the slice is
+out of reset and its initialization is done), so a full class never blocks another.
+
+After reset and the tag initialization walk, the slice returns ``RD_CREDITS``, ``WB_CREDITS`` and
+``ST_CREDITS`` credits, one per cycle on each class's line. A read's credit comes back once the read
+has committed (or been answered, when misrouted or illegal). A write's or stash's credit comes back
+once its data has been taken from the ingress buffer into a data bank or the write-back buffer,
+and its completion has been accepted. Requesters clear their credit counters whenever the slice is
+reset.
+
+Response and completion channels must be drained by the receiver without depending on any request
+channel. Backpressure on them delays the slice but never loses data.
+
+Ordering
+========
+
+Slice order is commit order. The rules seen at the ports are:
+
+- A read returns the data of the last write (of any class) to its line that committed before the
+  read.
+- Two requests of one class to the same line commit in the order they were accepted. A request is
+  never issued while an older request of its class to the same line is uncommitted.
+- Requests of different classes are not ordered before they commit. A requester that needs a read
+  to see its own write waits for the write's completion before it sends the read.
+- Responses and completions of different requests can come in any order.
+- A hint for a stash is sent after that stash's data is in the cache. Hints are not ordered with
+  respect to responses or completions.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Meeting
+     - Outcome
+   * - two requests to one line in the pipeline
+     - never: the second is held at issue until the first has committed
+   * - read to a line with a miss in flight
+     - merged into the line's tracker, up to four reads. A fifth read sleeps until the tracker
+       closes and then hits.
+   * - write to a line with a miss in flight
+     - sleeps until the tracker closes, then hits
+   * - read to a line whose evicted dirty copy is in the write-back buffer (full line)
+     - answered from the write-back buffer without allocation, as long as that entry's B has not
+       arrived. After its B, the read sleeps until the entry is freed and then misses normally.
+   * - read to a line with a partial write-around in the write-back buffer
+     - a tracker is allocated, and its AXI read waits until that entry's B has arrived
+   * - write or stash to a line in the write-back buffer
+     - sleeps until the entry is freed, then runs normally
+   * - miss to a set whose candidate ways are all held by trackers
+     - sleeps until a tracker closes
+   * - two misses of one set in flight
+     - always get different ways
+   * - maintenance on a way held by a tracker
+     - retried until the tracker closes
+   * - reads to one data bank
+     - served in commit order per bank, responses of different banks in any order
+   * - reads merged into one tracker
+     - answered from the fill buffer in merge order, each with two contiguous beats
+   * - B responses for different write-back entries
+     - any order; an entry is freed after its B and its last forward
+
+Partitions
+==========
+
+Each of the 32 partitions has a table entry and an occupancy counter. A request carries its
+partition ID. The owner of a line is the partition that allocated it, and hits never change it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Reset
+     - Meaning
+   * - way mask
+     - all ways
+     - ways the partition may allocate into
+   * - minimum
+     - 0
+     - lines held before the partition is protected from eviction
+   * - maximum
+     - 65535
+     - lines the partition may hold in quota mode (the reset value never limits)
+   * - mode
+     - off
+     - off, way mask, way mask plus quota
+   * - no-allocate
+     - 0
+     - misses of this partition do not allocate
+
+Enforcement modes:
+
+- Off: a miss may allocate into any way. Mask and quota are ignored.
+- Way mask: victims are chosen only among the ways of the mask.
+- Way mask plus quota: as way mask, and a partition whose occupancy is at or over its maximum may
+  replace only its own lines. If none of its own lines is a candidate, it does not allocate.
+
+A miss that does not allocate (no-allocate policy, quota with no own line, or an empty mask) is
+still served. A read is answered from the fill buffer, a full-line write is written through to
+memory, and a partial write is written around.
+
+Victim choice
+-------------
+
+The candidate ways are the ways allowed by the mode and mask, minus the ways held by open trackers.
+The victim is chosen by tier, lowest first:
+
+#. invalid ways
+#. lines whose owner is over its maximum (occupancy > maximum)
+#. lines whose owner is above its minimum (occupancy > minimum)
+#. all other lines
+
+Within a tier the replacement is 2-bit RRIP: a new line is inserted with RRPV 2, a hit sets RRPV 0,
+and the victim is the lowest-numbered way with the highest RRPV. The candidate ways are aged in the
+same row write by the amount that brings the victim to 3. Lookup compares all ways whatever the
+mask, so lines in ways removed from a mask still hit and are still written until they are evicted.
+
+Table updates and occupancy
+---------------------------
+
+Software writes an entry into staging registers and applies it with one commit write. The whole
+entry changes in one cycle. Every operation takes one snapshot of its partition's entry when it
+enters the pipeline, so it never sees half an update, and traffic never stalls. A shrunken mask
+leaves lines in place until they are evicted, and dirty lines in removed ways are written back when
+they are evicted or cleaned.
+
+The counters change at commit: the allocating partition gains a line, and the owner of an evicted
+or invalidated line loses one. At every quiescent point each counter equals the number of valid
+lines owned by its partition. The over-maximum, at-maximum and above-minimum flags used by victim
+choice and by stashes are registered from the counters one cycle after a change. Operations already
+in the pipeline decide with the older flags, so a partition in quota mode can exceed its maximum by
+at most 6 lines.
+
+Memory port
+===========
+
+Each line miss takes one tracker. Tracker ``t`` reads with ``ARID = t mod 16``, and read bursts of
+different IDs can return in any order with their beats interleaved. The slice accepts the first
+beat of a burst only when the fill buffer of that ID is free, and always accepts the second beat.
+
+Each write-back entry ``e`` writes with ``AWID = e``. The slice sends W beats in AW order, and the
+two beats of a burst are contiguous. Full lines are written with every strobe set. A partial
+write-around is written with its byte enables as strobes, and a beat can have no strobe set. The
+slice never has two write bursts for one line in flight, and never reads a line from memory while
+a write-back entry for that line exists. ``o_axi_bready`` is high whenever the slice is out of
+reset.
+
+Dirty data reaches memory exactly once for every eviction or clean of a dirty line.
+
+Errors
+======
+
+.. list-table::
+   :header-rows: 1
+
+   * - Error
+     - Outcome
+   * - misrouted request (``CTRL.MISROUTE_EN`` set)
+     - never enters the pipeline. A read gets a response with status ERR, a write or stash a
+       completion with status ERR, and the write's data is discarded. The address is logged in
+       ``MISROUTE_LOG``, ``MISROUTE_COUNT`` is incremented and ``IRQ_STATUS.MISROUTE`` is set.
+   * - reserved opcode (core), read or reserved opcode (stash port)
+     - handled like a misroute without log or count. A reserved opcode on the core port uses an
+       RD credit and gets an ERR response. A read or reserved opcode on the stash port uses an ST
+       credit, sends no data and gets an ERR completion.
+   * - RRESP not OKAY on either beat of a fill
+     - every read merged into the tracker gets status ERR. A way allocated for the line is
+       invalidated (its owner's counter is decremented) before the tracker frees. Logged in
+       ``AXI_ERR_LOG``, counted in ``AXI_RD_ERR_COUNT``, ``IRQ_STATUS.AXI_RD`` set.
+   * - BRESP not OKAY
+     - the write-back entry is freed as usual and the data is lost. Logged with its line address in
+       ``AXI_ERR_LOG``, counted in ``AXI_WR_ERR_COUNT``, ``IRQ_STATUS.AXI_WR`` set.
+   * - single-bit ECC error in a data word
+     - corrected in the response, the write-back and the merge. Logged in ``ECC_LOG``, counted in
+       ``ECC_CORR_COUNT``, ``IRQ_STATUS.ECC_CORR`` set. The stored word is corrected the next time
+       the line is written.
+   * - double-bit ECC error in a data word
+     - a read returns POISON. An eviction or clean still writes the line to memory. A partial
+       write that merges into the line writes that word back with poisoned check bits, so later
+       reads still return POISON. Logged in ``ECC_LOG``, counted in ``ECC_UNCORR_COUNT``,
+       ``IRQ_STATUS.ECC_UNCORR`` set.
+   * - tag parity error on a way
+     - the way is treated as a miss and invalidated. With good state parity the owner's counter is
+       decremented, and a dirty line is counted in ``LOST_DIRTY_COUNT`` and sets
+       ``IRQ_STATUS.LOST_DIRTY``. With bad state parity the owner is unknown, and the sticky
+       ``STATUS.OCC_INEXACT`` says that the counters may be off. Counted in ``TAG_PARITY_COUNT``,
+       logged with set and way in ``TAG_PARITY_LOG``, ``IRQ_STATUS.TAG_PARITY`` set.
+   * - illegal APB access
+     - ``o_apb_pslverr`` with the access's ``o_apb_pready``, no register changes (see the register
+       map document)
+
+Error injection registers (``INJECT``) corrupt the next data bank write (one or two data bits of
+word 0) or the next tag row write (the tag parity bit of the written way), so that each path above
+can be tested.
+
+Reset
+=====
+
+Reset clears all control state. RAM contents are not reset and are never read before they are
+written. After ``i_rst_n`` rises, the slice invalidates every tag row, all four tag banks in
+parallel, in ``SETS / 4`` cycles. Until that walk ends, the request and write-data ``ready``
+outputs are low, no credit is returned, every output ``valid`` is low, and ``o_axi_bready`` and
+``o_axi_rready`` are low. When the walk ends the initial credits are returned and the first credited
+request is accepted in the cycle it is presented. ``STATUS.INIT_DONE`` reads 1 from then on.
+
+APB is usable from the first cycle after reset. A maintenance command written during the walk is
+held and starts when the walk ends.
+
+A reset in mid-traffic drops all work in flight, including dirty lines in the cache and in the
+write-back buffer. ``i_rst_n`` is the AXI interface reset (ARESETn): the memory side must be reset
+together with the slice, and requesters clear their credits, as AXI4 requires of both ends of an
+interface.
+
+Maintenance
+===========
+
+Software can clean or invalidate lines by address range or by partition under live traffic, one
+command at a time. A command walks every set and way, set 0 way 0 first, as single pipeline
+operations through the maintenance slot of the arbiter. A way matches when it is valid and either
+its line address lies in ``[MAINT_LO, MAINT_HI]`` (line addresses, inclusive) or its owner is the
+command's partition.
+
+- Clean writes a matching dirty line back and leaves it valid and clean.
+- Invalidate writes a matching dirty line back and then drops it, decrementing its owner's counter.
+
+A way held by an open tracker is retried until the tracker closes. Lines written after the walk has
+passed their set keep their new state. The command completes when the walk has committed its last
+operation and every write-back entry that was occupied at that moment has received its B, so that
+every line that was dirty before the command is in memory. Completion clears ``MAINT_STATUS.BUSY``,
+sets ``MAINT_STATUS.DONE`` and ``IRQ_STATUS.MAINT_DONE``, and sets ``MAINT_STATUS.WR_ERR`` if any of
+those writes got a BRESP error. A command written while one runs is refused with ``o_apb_pslverr``.
+
+Internal interfaces
+===================
+
+The rest of this note fixes what passes between the units. Types are in ``awl_pkg``.
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - P0
+     - ``awl_ingress`` issues one ``pipe_op_t``. Tag bank select, SRAM address, partition entry
+       snapshot (``o_part_pid`` to ``awl_part``).
+   * - P1
+     - tag SRAM access. Tracker and write-back search launched (``o_lk_*`` to ``awl_mshr``).
+   * - P2
+     - row out, parity check, tag compare, per-way replacement keys. Search results arrive
+       (``i_lk_*``, registered in ``awl_mshr``). Stash quota query (``o_stash_pid``).
+   * - P3
+     - forwarding, hit or miss, victim pick, reservation of tracker, write-back entry and bank
+       queue slots counting the operation in P4.
+   * - P4
+     - commit: row write, ``o_commit`` to every unit.
+
+The pipeline never stalls. The tag bank of a set is ``tag_bank_of(set)``, the 2-bit XOR fold of the
+set index. The data bank of a set is ``set[1:0]``.
+
+Forwarding. A row read in P1 can be stale, because the four operations committed before the read
+becomes visible, including the one in P4 in the same cycle as P3, may have changed it. P3 merges,
+newest first, the rows of those commits for the same set, and takes from them the ways they
+allocated and the trackers and write-back entries they took. Each tag bank has a row write buffer
+that holds row writes while the bank is read. A read of a set present in the buffer returns the
+buffered row. ``o_tag_bank_busy[b]`` says the buffer of bank ``b`` holds a row, and issue prefers
+other banks. ``o_tag_bank_stall[b]`` says the buffer is nearly full, and issue to bank ``b`` must
+not happen in that cycle.
+
+Reservation and return. Trackers, write-back entries and data bank queue slots are reserved in P3.
+An operation whose row change includes allocation, invalidation or a dirty bit always commits. An
+operation that cannot get what it needs is returned in P4 with ``ret = 1`` and a reason, and has no
+other effect. Only replacement state can be lost by a return (for example a read that would merge
+into a tracker that sealed between P2 and P4, ``RET_REPLAY``).
+
+When ``o_resv_trk_valid`` (``o_resv_wb_valid``) is high, the last free tracker (write-back entry)
+is kept for the operation of entry ``(cls, slot)``: any other operation takes one only if at least
+two are free. Ingress raises the reservation for the oldest entry returned with ``RET_TRK_FULL``
+(``RET_WB_FULL``) and drops it when that entry commits.
+
+Issue rules (``awl_ingress``)
+-----------------------------
+
+- An operation is issued only when no operation to its line is in P0 to P4, no older entry of its
+  class to its line is uncommitted, its tag bank is not stalled, and its data bank has at least
+  two free queue slots counting those reserved by operations in P0 to P4 (two per operation).
+- Classes RD, WB, ST and MT share the pipeline by weighted round robin with weights from
+  ``ARB_WEIGHT`` (a weight of 0 counts as 1). Class IN has priority over all.
+- Within a class, woken entries go oldest first, ahead of entries that have never issued.
+- A returned entry sleeps with its reason. ``RET_SET_FULL``, ``RET_TRK_FULL`` and
+  ``RET_LINE_BUSY`` wake on ``i_evt_trk_close``, ``RET_WB_FULL`` and ``RET_LINE_BUSY`` wake on
+  ``i_evt_wb_free``, and ``RET_BANK_FULL`` and ``RET_REPLAY`` wake at once. An event seen between
+  the entry's issue and its return wakes it as soon as it sleeps.
+- A read's header entry is freed at commit. A write's entry keeps its data slot until
+  ``i_slot_release`` for it and its completion has been sent.
+
+Commit record
+-------------
+
+``o_commit`` (``commit_t``) is valid for one cycle per operation leaving P4. With ``ret = 1`` only
+``reason`` and ``op`` are meaningful. Otherwise:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``set``, ``way``
+     - the set, and the way that hit, was allocated or was acted on by maintenance
+   * - ``hit``
+     - tag hit on a valid way with no open tracker for the line
+   * - ``trk_alloc``, ``trk``, ``trk_has_way``
+     - a tracker ``trk`` is allocated for ``op.line``, installing into ``set``/``way`` when
+       ``trk_has_way``, and holding ``op.src``/``op.rtag`` as its first reader
+   * - ``trk_merge``, ``trk``
+     - ``op.src``/``op.rtag`` is added as a reader of tracker ``trk``
+   * - ``trk_wait_wb``, ``wb_ref``
+     - the new tracker sends AR only after entry ``wb_ref`` has its B
+   * - ``wb_alloc``, ``wb``, ``wb_kind``, ``wb_line``
+     - write-back entry ``wb`` is allocated for line ``wb_line``
+   * - ``wb_fwd``, ``wb_ref``
+     - the read is answered from the line store of entry ``wb_ref``
+   * - ``bank_rd_wb``
+     - read ``set``/``way`` into the line store of entry ``wb`` (victim or clean)
+   * - ``bank_rd_rsp``
+     - read ``set``/``way`` and answer ``op.src``/``op.rtag``
+   * - ``bank_wr_full``, ``bank_wr_part``
+     - write or merge the data of slot ``op.cls``/``op.slot`` into ``set``/``way``
+   * - ``store_from_slot``
+     - copy the data and byte enables of the slot into the line store of entry ``wb``
+   * - ``occ_inc``, ``occ_dec``, ``occ_dec_pid``
+     - ``op.pid`` gains a line, ``occ_dec_pid`` loses one
+   * - ``complete``, ``status``
+     - a completion is owed for this write
+   * - ``llc_written``
+     - the write's data goes into the data bank (hit or allocation)
+   * - ``evict``
+     - a valid line left the cache (replacement or invalidation)
+
+Bank commands of one commit enter their bank's queue in the order ``bank_rd_wb`` then the others,
+so a victim is read before the new data is written into its way.
+
+Trackers, write-back entries and memory (``awl_mshr``, ``awl_axi``)
+-------------------------------------------------------------------
+
+- Search: ``i_lk_line``/``i_lk_set`` in P1, results registered for P2. ``o_lk_trk_mergeable``
+  means the tracker is open, not sealed and has fewer than four readers. ``o_lk_wb_fwd_ok`` means a
+  full-line entry whose B has not arrived. ``o_lk_held_ways`` are the ways of the set held by open
+  trackers.
+- ``o_trk_free``, ``o_wb_free``, ``o_trk_sealed`` are registered state vectors.
+- A tracker is sealed when its fill has arrived (``i_fill_done_valid``), and closes on
+  ``i_fill_closed_valid`` (the fill is written into the bank, or has no way). A failed fill with a
+  way sends an ``OP_FILL_ERR`` operation through ``o_in_*`` and closes when that operation
+  commits. ``o_evt_trk_close`` pulses for every close.
+- ``o_ar_*`` carries a tracker and line to ``awl_axi``, which keeps a per-ID FIFO of trackers
+  (depth ``TRACKERS / 16``), passes R beats to the fill buffers (``o_r_*``) and reports
+  ``o_fill_done_*`` after the second beat. The first beat of a burst is taken only while
+  ``i_fill_buf_busy[id]`` is low.
+- A write-back entry issues AW (``o_aw_*``) once ``i_wb_ready_valid`` has marked its data present.
+  ``awl_axi`` reads the line store for W (``o_ls_rd_*``, data one cycle later) and reports B by
+  ``o_b_*``. The entry is freed after its B when its forward count is zero, with a pulse on
+  ``o_evt_wb_free``. The count rises at each commit with ``wb_fwd`` and falls on
+  ``i_fwd_done_valid``.
+
+Data banks (``awl_data``)
+-------------------------
+
+- Four banks by ``set[1:0]``, row ``{set >> 2, way}``, each row 512 data and 64 check bits, busy
+  two cycles per access, each fed by an in-order queue of ``BANK_Q_DEPTH`` commands.
+  ``o_bank_q_free`` counts free queue slots per bank.
+- A fill command (``i_fill``) answers each reader from the fill buffer and, with a way, writes the
+  line into its bank after every older queued command for that row. ``o_fill_closed_*`` reports
+  the bank write done, or the command accepted when there is no way. The fill buffer stays busy
+  until its readers are answered.
+- ``o_slot_rd_*`` reads a whole line and its byte enables from an ingress slot, combinationally.
+  ``o_slot_release`` pulses once per consumed write slot.
+- ``o_wb_ready_*`` pulses when a line store entry holds its data, and ``o_fwd_done_*`` when a
+  forward has been read out.
+
+Tag row format
+--------------
+
+Each tag bank holds ``SETS / 4`` rows of ``WAYS`` way entries, way 0 in the low bits. A way entry
+is, from the most significant bit, ``{tag, valid, dirty, pid[4:0], rrpv[1:0], tag_parity,
+state_parity}``. ``tag_parity`` is the even parity of the tag and ``state_parity`` that of
+``{valid, dirty, pid, rrpv}``. A row is stored in the RAM of bank ``tag_bank_of(set)`` at row
+``set >> 2``. The testbench reads rows at quiescent points through
+``u_tagpipe.g_bank[b].u_ram.mem[row]`` of the behavioural RAM model, after the row write buffers
+have drained.

@@ -1,0 +1,15 @@
+rtl/awl_pkg.sv
+rtl/prim/awl_fifo.sv
+rtl/prim/awl_rr_arb.sv
+rtl/prim/awl_secded_enc.sv
+rtl/prim/awl_secded_dec.sv
+rtl/prim/awl_ram_sp.sv
+rtl/awl_ingress.sv
+rtl/awl_tagpipe.sv
+rtl/awl_mshr.sv
+rtl/awl_axi.sv
+rtl/awl_data.sv
+rtl/awl_part.sv
+rtl/awl_stash.sv
+rtl/awl_cfg.sv
+rtl/awl_top.sv
