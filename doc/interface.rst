@@ -625,8 +625,8 @@ A way held by an open tracker is retried until the tracker closes. Lines written
 passed their set keep their new state. The command completes when the walk has committed its last
 operation and every write-back entry that was occupied at that moment has received its B, so that
 every line that was dirty before the command is in memory. Completion clears ``MAINT_STATUS.BUSY``,
-sets ``MAINT_STATUS.DONE`` and ``IRQ_STATUS.MAINT_DONE``, and sets ``MAINT_STATUS.WR_ERR`` if any of
-those writes got a BRESP error. A command written while one runs is refused with ``o_apb_pslverr``.
+sets ``MAINT_STATUS.DONE`` and ``IRQ_STATUS.MAINT_DONE``, and sets ``MAINT_STATUS.WR_ERR`` if any
+BRESP error arrived while the command ran. A command written while one runs is refused with ``o_apb_pslverr``.
 
 Internal interfaces
 ===================
@@ -672,6 +672,13 @@ An operation whose row change includes allocation, invalidation or a dirty bit a
 operation that cannot get what it needs is returned in P4 with ``ret = 1`` and a reason, and has no
 other effect. Only replacement state can be lost by a return (for example a read that would merge
 into a tracker that sealed between P2 and P4, ``RET_REPLAY``).
+
+Search results are two cycles old at P4. A merge or forward found in P2 is checked twice more: P3
+returns the operation with ``RET_REPLAY`` when a commit of the forwarding window allocated that
+tracker or write-back entry, and P4 returns it when ``i_trk_sealed[trk]`` or ``i_trk_free[trk]``
+(merge) or ``i_wb_free[wb_ref]`` (forward) is set. ``awl_mshr`` never frees a write-back entry in
+the cycle a forward to it commits, and a reader merged in the cycle its tracker seals is included
+in the fill.
 
 When ``o_resv_trk_valid`` (``o_resv_wb_valid``) is high, the last free tracker (write-back entry)
 is kept for the operation of entry ``(cls, slot)``: any other operation takes one only if at least
