@@ -382,8 +382,9 @@ follows its partition's way mask and quota but ignores the partition's no-alloca
 
 A hint is queued only after the stash's data has been written into the cache's data bank. The hint
 queue holds 32 hints. A new hint equal to a queued one (same line and core) is merged into it. A
-new hint that finds the queue full is dropped and counted (``HINT_DROP_COUNT``). A stalled hint
-channel never stalls a request.
+new hint that finds the queue full is dropped and counted (``HINT_DROP_COUNT``), even when the
+queue head leaves in the same cycle. A new hint equal to the head that leaves in that cycle is
+merged into it and is not sent again. A stalled hint channel never stalls a request.
 
 Flow control
 ============
@@ -597,8 +598,8 @@ Reset
 Reset clears all control state. RAM contents are not reset and are never read before they are
 written. After ``i_rst_n`` rises, the slice invalidates every tag row, all four tag banks in
 parallel, in ``SETS / 4`` cycles. Until that walk ends, the request and write-data ``ready``
-outputs are low, no credit is returned, every output ``valid`` is low, and ``o_axi_bready`` and
-``o_axi_rready`` are low. When the walk ends the initial credits are returned and the first credited
+outputs are low, no credit is returned and every output ``valid`` is low. ``o_axi_bready`` and
+``o_axi_rready`` are low while ``i_rst_n`` is low. When the walk ends the initial credits are returned and the first credited
 request is accepted in the cycle it is presented. ``STATUS.INIT_DONE`` reads 1 from then on.
 
 APB is usable from the first cycle after reset. A maintenance command written during the walk is

@@ -7,6 +7,7 @@ rtl/prim/awl_ram_sp.sv
 rtl/awl_ingress.sv
 rtl/awl_tagpipe.sv
 rtl/awl_mshr.sv
+rtl/awl_axi_skid.sv
 rtl/awl_axi.sv
 rtl/awl_data.sv
 rtl/awl_part.sv

@@ -594,7 +594,10 @@ module awl_top
   );
 
   // PARTITION TABLE
-  awl_part u_part (
+  awl_part #(
+      .SETS(SETS),
+      .WAYS(WAYS)
+  ) u_part (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_pid         (part_pid),

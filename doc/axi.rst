@@ -1,0 +1,125 @@
+=================
+Memory port notes
+=================
+
+``awl_axi`` turns the tracker and write-back requests from ``awl_mshr`` into AXI4 bursts, hands
+read beats to the fill buffers in ``awl_data``, and reports fills and write responses back. Every
+burst is one line of two 256-bit beats. The fixed AXI fields are listed in the slice interface
+document, section "AXI4 master".
+
+Read channel
+============
+
+AR is driven from a two-register skid buffer (``awl_axi_skid``), so that ``ARVALID``, ``ARID``
+and ``ARADDR`` come straight from flops and ``o_ar_ready`` is a registered signal as well. One AR
+can be accepted and issued every cycle.
+
+Tracker ``t`` reads with ``ARID = t mod 16``. Because several trackers share an ID, we keep a FIFO
+of tracker numbers per ID, pushed when the tracker's AR is accepted from ``awl_mshr`` and popped
+by the second beat of a burst of that ID. AXI4 returns bursts of one ID in issue order, so the
+head of the FIFO always names the tracker of the arriving burst. The FIFO holds only the tracker
+bits above the ID.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - read IDs in use
+     - ``min(TRACKERS, 16)``
+   * - FIFO depth per ID
+     - ``ceil(TRACKERS / 16)``, 4 at full size
+   * - ``o_ar_ready`` low
+     - skid register full, or the FIFO of the request's ID full
+
+With one tracker per FIFO slot the FIFO can never fill, and the full check is kept only as a guard.
+
+R beats of different IDs may interleave. We keep one bit per ID that says a first beat has been
+taken and the second is pending. ``RREADY`` follows these rules:
+
+- a first beat of ID ``i`` is taken only while ``i_fill_buf_busy[i]`` is low;
+- a second beat is always taken, because the first beats of other IDs may be queued behind it.
+
+This is the fix for finding DR-5 of the design review. ``RREADY`` is a function of ``RID`` in the same cycle,
+which AXI4 allows.
+
+An ``RRESP`` error on the first beat is remembered per ID and combined with the second beat's.
+Both beats and the fill report are registered once before they leave the unit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Cycle after the beat is accepted
+   * - ``o_r_valid``, ``o_r_id``, ``o_r_beat``, ``o_r_data``
+     - every beat, no backpressure
+   * - ``o_fill_done_valid``, ``o_fill_done_trk``, ``o_fill_done_err``
+     - second beat, in the same cycle as its ``o_r_valid``
+
+Note that the register stage makes the fill buffer see a first beat one cycle late. The next first
+beat of the same ID is at least two cycles later, so ``i_fill_buf_busy`` must be high from the
+cycle after ``awl_data`` has received a first beat until the buffer is free.
+
+Write channel
+=============
+
+AW uses the same skid buffer, with ``AWID`` equal to the write-back entry. An entry joins the W
+order FIFO when its AW is accepted on the AXI port, so W never runs ahead of AW and W bursts follow
+AW order. The order FIFO is ``WB_ENTRIES`` deep.
+
+For the entry at the head of the order FIFO we read beat 0 and then beat 1 from the write-back line
+store. Data and strobes arrive one cycle after the read and go into the W output register or, when
+W is stalled, into a two-beat buffer behind it. A read is started only when fewer than three beats
+are in flight or held, counted from registers alone, so that ``WREADY`` never reaches the line
+store read in the same cycle. Three slots are what one beat per cycle needs with this counting.
+
+``WLAST`` is set on beat 1. The strobes are the line store's, so a partial write-around goes out with
+its byte enables.
+
+Write responses
+===============
+
+``BREADY`` is high in every cycle after the first clock out of reset. Each B is registered and
+passed on as ``o_b_valid`` with ``o_b_wb = BID`` and ``o_b_err`` set when ``BRESP`` is not OKAY.
+
+Reset
+=====
+
+In reset and in the first cycle after it, ``ARVALID``, ``AWVALID``, ``WVALID``, ``RREADY`` and
+``BREADY`` are low, and so are the outputs to ``awl_mshr`` and ``awl_data``. The unit does not see
+the tag initialization walk. It accepts no request from ``awl_mshr`` before then only because none
+is made.
+
+Assertions
+==========
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Checks
+   * - ``p_quiet_after_reset``
+     - no valid and no ready in the cycle after a reset cycle
+   * - ``p_ar_stable``, ``p_aw_stable``, ``p_w_stable``
+     - payload held while valid and not ready
+   * - ``p_wlast_second_beat``, ``p_rlast_second_beat``
+     - ``WLAST`` and ``RLAST`` on the second beat only
+   * - ``p_r_expected``
+     - no R beat for an ID with an empty tracker FIFO
+   * - ``p_aw_once``, ``p_b_expected``
+     - one write burst per entry until its B, and no B without one
+   * - ``p_aw_entry_legal``
+     - ``AWID`` below ``WB_ENTRIES``
+   * - ``p_w_slots_match``, ``p_w_skid_room``, ``p_w_order_room``
+     - the W slot count equals the beats in flight and held, and no W buffer overflows
+
+What was run
+============
+
+The unit was linted alone with Verilator ``-Wall`` and slang at the default parameters and with
+``TRACKERS`` set to 4 and to 40, and read by Yosys at the default parameters with no latch and no failed ``check``. A throwaway testbench drove
+20,000 cycles of random AR and AW traffic against a memory that interleaved R beats across IDs,
+delayed B, and toggled ``WREADY``, ``AWREADY`` and ``ARREADY``, with every assertion enabled. All
+fills, write beats and B responses matched. With ``WREADY`` and ``AWREADY`` held high, W issued one
+beat in every cycle that the order FIFO held an entry. The unit has no testbench in the project.
+The top-level tests cover it.

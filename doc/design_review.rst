@@ -1,0 +1,118 @@
+=============
+Design review
+=============
+
+The slice architecture was reviewed before design work by reviewers who had no part in it and
+worked from the requirements and the plan only. Each finding is a failing case worked through the
+plan. A second reading of the plan against the requirements added the cases marked R. The fix of
+every finding is in the specification (the slice interface document) and in the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - A full-line write hit commits, and its bank write waits behind a read-modify-write. Its
+       entry and credit are returned at commit, the next write takes the freed data slot, and the
+       bank writes the new request's data into the old line.
+     - data corruption
+     - A write keeps its data slot and credit until the data has been taken into the bank or the
+       write-back buffer.
+     - test ``dr1_slot_reuse``
+   * - DR-2
+     - A write hit sets a way dirty. A miss to the same set issued two cycles later reads the old
+       row, sees the way clean, evicts it without a write-back and writes the stale row back. Two
+       misses two cycles apart pick the same way.
+     - data corruption
+     - The decision stage merges every row committed since the operation's read, with the held
+       ways and allocations of those commits.
+     - test ``dr2_same_set_pairs``, unit test ``tagpipe``
+   * - DR-3
+     - A miss with a dirty victim is returned at P4 after the operation ahead took the last
+       write-back entry, while a same-set hit behind it has already used its row with the new tag.
+     - lost write-back
+     - Trackers, write-back entries and bank slots are reserved in P3 counting the operation in
+       P4. Only replacement state can be lost by a return.
+     - test ``dr3_reserve_race``, unit test ``tagpipe``
+   * - DR-4
+     - A read is forwarded from a full-line write-back entry, the response is held off, B frees the
+       entry and a new victim overwrites the line store before the forward is read.
+     - data corruption
+     - An entry counts its pending forwards and is freed only after B with the count at zero.
+     - test ``wb_forward_race``, unit test ``mshr``
+   * - DR-5
+     - With fewer fill buffers than read IDs, first beats of interleaved bursts take every buffer
+       and the second beats can never be accepted.
+     - deadlock
+     - One fill buffer per read ID, taken by the first beat.
+     - test ``dr5_interleave``
+   * - DR-6
+     - A partial write merges into a line with a double-bit error in another word. The merge
+       re-encodes the word with good check bits.
+     - silent data corruption
+     - The merge writes such a word with its check bits XORed with a fixed pattern of even weight
+       (R6).
+     - test ``dr6_poison_merge``, unit test ``data``
+   * - DR-7
+     - One-port tag banks with a row write four stages after the read give 0.8 lookups per cycle
+       for random and sequential sets and 0.5 for stride 4.
+     - missed requirement
+     - Row write buffers per bank, unchanged rows not written, XOR-folded bank select and an
+       arbiter that prefers free banks.
+     - unit test ``tagpipe`` (lookup rate)
+   * - DR-8
+     - Victim choice in one stage estimates at 2.35 ns against 2,083 ps.
+     - timing failure
+     - Per-way keys in P2, forwarding patches keys, one 16-way pick in P3.
+     - ``make synth``
+   * - DR-9
+     - The 256-set slice keeps about 24,000 bits of flop state, past the 40,000-cell limit for a
+       whole-block layout.
+     - layout failure
+     - ``make pnr`` runs the 256-set slice whole if its cell count allows, otherwise unit by unit.
+     - ``make synth`` cell count, ``make pnr``
+   * - R1
+     - A partial write sleeps for a write-back entry while a younger full-line write of the same
+       class to the same line commits. The older partial data then lands over the newer line.
+     - data corruption
+     - A request is not issued while an older request of its class to the same line is
+       uncommitted.
+     - test ``r1_same_class_order``
+   * - R2
+     - After a reset of the slice alone, the memory still returns a read burst for an old tracker,
+       and it fills a new miss with the same read ID.
+     - data corruption
+     - The slice reset is the AXI interface reset, so the memory side is reset with it, and
+       requesters clear their credits. This is stated as a rule of the interface.
+     - test ``reset_mid_traffic``
+   * - R3
+     - Reads keep hitting a full-line write-back entry, so its forward count never reaches zero
+       and a write to the line sleeps forever.
+     - livelock
+     - After its B an entry takes no new forwards. Later reads sleep until it is freed.
+     - test ``r3_poll_wb``
+   * - R4
+     - A request returned for want of a tracker or write-back entry loses every freed one to
+       younger operations already in the pipeline.
+     - starvation
+     - The last free tracker or entry is reserved for the oldest such sleeper.
+     - test ``r4_resource_starvation``
+   * - R5
+     - A maintenance clean reports completion while its last write-backs wait for AXI W, so a
+       device reads stale memory.
+     - stale data
+     - Completion waits until every write-back entry occupied at the walk's last commit has had
+       its B.
+     - test ``r5_maint_complete``
+   * - R6
+     - A fixed poison check pattern leaves about 28% of poisoned words decoding as good or
+       correctable, depending on their data.
+     - silent data corruption
+     - Poisoned words keep the check bits of their data XORed with a constant whose syndrome is
+       always an even-weight double error.
+     - unit test ``prim`` (SECDED), test ``dr6_poison_merge``

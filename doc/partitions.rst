@@ -1,0 +1,122 @@
+=========================
+Partition and stash notes
+=========================
+
+``awl_part`` holds the partition table and the occupancy counters, and ``awl_stash`` decides
+whether a stash may allocate and queues prefetch hints. The way mask and quota rules themselves,
+and the victim choice, live in ``awl_tagpipe``. What software and the ports see is in the slice
+interface document, sections "Partitions" and "Stashes".
+
+Partition table
+===============
+
+The table has 32 entries of ``part_entry_t`` held in flops and reset to ``PART_ENTRY_RESET`` (mode
+off, all ways, allocate, minimum 0, maximum 65535). A table write from ``awl_cfg`` replaces a whole
+entry in one cycle. Three combinational read ports are provided:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - User
+   * - ``i_pid``, ``o_entry``
+     - tag pipeline P0, which registers its own snapshot
+   * - ``i_rd_idx``, ``o_rd_entry``, ``o_rd_occ``
+     - APB reads of the live entry and the counter
+
+The mode field is stored as written. A mode of 3 is left for the tag pipeline to treat as quota.
+
+Occupancy
+=========
+
+There are 32 counters of 16 bits. They change on a commit with ``valid`` set and ``ret`` clear:
+
+- ``occ_inc`` adds one to ``op.pid``;
+- ``occ_dec`` subtracts one from ``occ_dec_pid``;
+- both in one commit for the same partition leave it unchanged.
+
+One incrementer and one decrementer are shared by all counters, because a commit moves at most one
+line in and one out. A decrement of a counter that is already zero is dropped and flagged by an
+assertion. We chose this over wrapping because a wrapped counter would hold its partition over
+quota until the next reset, for example after a tag parity error that corrupted an owner field.
+
+The three flag vectors are registered from the counters and the live entries:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Flag
+     - Set when
+   * - ``o_over_max[p]``
+     - occupancy > maximum
+   * - ``o_at_max[p]``
+     - occupancy >= maximum
+   * - ``o_above_min[p]``
+     - occupancy > minimum
+
+Every flag is one cycle behind the counter, which is itself one cycle behind the commit. A table
+write reaches the flags with the same one-cycle delay. Each flag is a 16-bit compare between two
+flops, so none of them is timing critical. The reset flags are zero, which matches an empty
+counter and the reset entry.
+
+Stash quota
+===========
+
+``o_q_over_quota`` is ``i_part_at_max[i_q_pid]``, without a register. The tag pipeline asks in P2
+for every stash and writes a full-line stash miss through to memory when the answer is set,
+whatever the partition's enforcement mode.
+
+Hint queue
+==========
+
+A hint is recorded when a commit has ``valid`` set, ``ret`` clear, class ``CLS_ST``, ``op.hint``
+and ``llc_written``. The core and line wait in a pending register of the commit's ST slot (16
+slots) until ``awl_data`` releases that slot, which happens once the stash data is in the bank.
+Only then does the hint move to the queue:
+
+#. If an equal hint (same line and core) is queued, the new one is merged and nothing is added.
+#. Otherwise, if 32 hints are queued, it is dropped and ``o_hint_drop`` pulses one cycle later.
+#. Otherwise it is appended.
+
+A release of an ST slot with no pending hint (write-through, partial miss or stash mode without
+hints) does nothing.
+
+The queue is 32 flop entries with entry 0 at the head, so ``o_hint_core`` and ``o_hint_line`` come
+straight from flops. A pop shifts the entries down by one. All valid entries are compared with the
+new hint in parallel. Two cases at the edges of the queue are decided as follows:
+
+- a hint equal to the head that is leaving in the same cycle is merged into it and not queued;
+- a hint that finds 32 entries is dropped even if the head leaves in the same cycle.
+
+The hint channel has no path back into the pipeline or the slot releases, so a stalled hint
+receiver only fills the queue and causes drops.
+
+Assertions
+==========
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Checks
+   * - ``p_no_underflow``, ``p_no_overflow``
+     - no counter below zero or above ``SETS * WAYS``
+   * - ``p_total_bounded``
+     - the sum of the counters is at most ``SETS * WAYS``
+   * - ``p_pending_not_overwritten``
+     - a hint is never recorded into a slot that holds a pending one
+   * - ``p_release_after_record``
+     - a slot is not released in the cycle its hint is recorded
+   * - ``p_count_bounded``, ``p_queue_unique``
+     - at most 32 hints queued, and no two equal
+   * - ``p_hint_stable``
+     - the hint is held while valid and not ready
+
+What was run
+============
+
+Both units were linted alone with Verilator ``-Wall`` and slang, and read by Yosys with no latch
+and no failed ``check``. A throwaway testbench ran 30,000 cycles of random commits, table writes,
+slot releases and hint backpressure against a behavioural model of the counters, the one-cycle
+flags, the quota answer and the hint queue, with every assertion enabled. It saw merges and drops,
+and no mismatch. Neither unit has a testbench in the project. The top-level tests cover them.

@@ -1,0 +1,547 @@
+// AXI4 master channel logic between the trackers, the write-back buffer and memory.
+module awl_axi
+  import awl_pkg::*;
+#(
+    parameter int TRACKERS   = 64,
+    parameter int WB_ENTRIES = 16
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // AXI4 MASTER
+    output logic [  AXI_ID_W-1:0] o_axi_awid,
+    output logic [    ADDR_W-1:0] o_axi_awaddr,
+    output logic [ AXI_LEN_W-1:0] o_axi_awlen,
+    output logic [           2:0] o_axi_awsize,
+    output logic [           1:0] o_axi_awburst,
+    output logic                  o_axi_awlock,
+    output logic [           3:0] o_axi_awcache,
+    output logic [           2:0] o_axi_awprot,
+    output logic [           3:0] o_axi_awqos,
+    output logic                  o_axi_awvalid,
+    input  logic                  i_axi_awready,
+    output logic [    BEAT_W-1:0] o_axi_wdata,
+    output logic [BEAT_BYTES-1:0] o_axi_wstrb,
+    output logic                  o_axi_wlast,
+    output logic                  o_axi_wvalid,
+    input  logic                  i_axi_wready,
+    input  logic [  AXI_ID_W-1:0] i_axi_bid,
+    input  logic [           1:0] i_axi_bresp,
+    input  logic                  i_axi_bvalid,
+    output logic                  o_axi_bready,
+    output logic [  AXI_ID_W-1:0] o_axi_arid,
+    output logic [    ADDR_W-1:0] o_axi_araddr,
+    output logic [ AXI_LEN_W-1:0] o_axi_arlen,
+    output logic [           2:0] o_axi_arsize,
+    output logic [           1:0] o_axi_arburst,
+    output logic                  o_axi_arlock,
+    output logic [           3:0] o_axi_arcache,
+    output logic [           2:0] o_axi_arprot,
+    output logic [           3:0] o_axi_arqos,
+    output logic                  o_axi_arvalid,
+    input  logic                  i_axi_arready,
+    input  logic [  AXI_ID_W-1:0] i_axi_rid,
+    input  logic [    BEAT_W-1:0] i_axi_rdata,
+    input  logic [           1:0] i_axi_rresp,
+    input  logic                  i_axi_rlast,
+    input  logic                  i_axi_rvalid,
+    output logic                  o_axi_rready,
+
+    // READ ISSUE FROM THE TRACKERS
+    input  logic                 i_ar_valid,
+    output logic                 o_ar_ready,
+    input  logic [TRK_IDX_W-1:0] i_ar_trk,
+    input  logic [   LINE_W-1:0] i_ar_line,
+
+    // WRITE ISSUE FROM THE WRITE-BACK BUFFER
+    input  logic                i_aw_valid,
+    output logic                o_aw_ready,
+    input  logic [WB_IDX_W-1:0] i_aw_wb,
+    input  logic [  LINE_W-1:0] i_aw_line,
+
+    // READ BEATS TO THE FILL BUFFERS
+    output logic                 o_r_valid,
+    output logic [ AXI_ID_W-1:0] o_r_id,
+    output logic                 o_r_beat,
+    output logic [   BEAT_W-1:0] o_r_data,
+    input  logic [FILL_BUFS-1:0] i_fill_buf_busy,
+    output logic                 o_fill_done_valid,
+    output logic [TRK_IDX_W-1:0] o_fill_done_trk,
+    output logic                 o_fill_done_err,
+
+    // LINE STORE READ FOR W
+    output logic                  o_ls_rd_valid,
+    output logic [  WB_IDX_W-1:0] o_ls_rd_idx,
+    output logic                  o_ls_rd_beat,
+    input  logic [    BEAT_W-1:0] i_ls_rdata,
+    input  logic [BEAT_BYTES-1:0] i_ls_rstrb,
+
+    // WRITE RESPONSES
+    output logic                o_b_valid,
+    output logic [WB_IDX_W-1:0] o_b_wb,
+    output logic                o_b_err
+);
+
+  localparam int AXI_IDS = 1 << AXI_ID_W;
+  localparam int ID_USED = (TRACKERS < AXI_IDS) ? TRACKERS : AXI_IDS;
+  localparam int ID_DEPTH = (TRACKERS + AXI_IDS - 1) / AXI_IDS;  // trackers sharing one ARID
+  localparam int TRK_HI_W = TRK_IDX_W - AXI_ID_W;
+  localparam int AR_PAY_W = AXI_ID_W + LINE_W;
+  localparam int AW_PAY_W = WB_IDX_W + LINE_W;
+  localparam int W_PAY_W = BEAT_W + BEAT_BYTES + 1;
+  localparam int W_SLOTS = 3;  // line store read latency plus the output register
+  localparam int W_SLOT_CNT_W = 2;
+  localparam int W_SKID_DEPTH = 2;
+  localparam int W_SKID_CNT_W = $clog2(W_SKID_DEPTH + 1);
+  localparam int WQ_CNT_W = $clog2(WB_ENTRIES + 1);
+
+  // Out of reset
+  logic                                  run_r;
+
+  // AR
+  logic                                  ar_skid_ready;
+  logic                                  ar_skid_valid;
+  logic [    AR_PAY_W-1:0]               ar_skid_data;
+  logic [    AXI_ID_W-1:0]               ar_id;
+  logic                                  ar_push;
+  logic [     AXI_IDS-1:0]               ar_fifo_full;
+  logic [     AXI_IDS-1:0]               ar_fifo_empty;
+  logic [     AXI_IDS-1:0][TRK_HI_W-1:0] ar_fifo_hi;
+
+  // R
+  logic [     AXI_IDS-1:0]               r_burst_r;  // first beat taken, second pending
+  logic [     AXI_IDS-1:0]               r_burst_nxt;
+  logic [     AXI_IDS-1:0]               r_err_r;  // RRESP error on the first beat
+  logic [     AXI_IDS-1:0]               r_err_nxt;
+  logic                                  r_take;
+  logic                                  r_take_last;
+  logic                                  r_bad;
+  logic                                  r_valid_r;
+  logic [    AXI_ID_W-1:0]               r_id_r;
+  logic                                  r_beat_r;
+  logic [      BEAT_W-1:0]               r_data_r;
+  logic                                  fill_done_valid_r;
+  logic [   TRK_IDX_W-1:0]               fill_done_trk_r;
+  logic                                  fill_done_err_r;
+
+  // AW
+  logic                                  aw_skid_valid;
+  logic [    AW_PAY_W-1:0]               aw_skid_data;
+  logic                                  aw_fire;
+
+  // W order and line store reads
+  logic                                  wq_empty;
+  logic                                  wq_full;
+  logic                                  wq_pop;
+  logic [    WB_IDX_W-1:0]               wq_head;
+  logic [    WQ_CNT_W-1:0]               wq_count;
+  logic                                  ls_rd;
+  logic                                  ls_beat_r;
+  logic                                  ls_pend_r;  // line store data arrives this cycle
+  logic                                  ls_pend_last_r;
+  logic [W_SLOT_CNT_W-1:0]               w_slots_r;  // reads in flight plus beats held
+  logic [W_SLOT_CNT_W-1:0]               w_slots_nxt;
+
+  // W output
+  logic                                  w_valid_r;
+  logic [     W_PAY_W-1:0]               w_pay_r;
+  logic [     W_PAY_W-1:0]               w_pay_in;
+  logic                                  w_fire;
+  logic                                  w_out_free;
+  logic                                  w_skid_push;
+  logic                                  w_skid_pop;
+  logic                                  w_skid_empty;
+  logic                                  w_skid_full;
+  logic [     W_PAY_W-1:0]               w_skid_head;
+  logic [W_SKID_CNT_W-1:0]               w_skid_count;
+
+  // B
+  logic                                  b_valid_r;
+  logic [    WB_IDX_W-1:0]               b_wb_r;
+  logic                                  b_err_r;
+
+  // RUN FLAG
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r <= 1'b0;
+    end else begin
+      run_r <= 1'b1;
+    end
+  end
+
+  // AR ISSUE
+  assign ar_id      = i_ar_trk[AXI_ID_W-1:0];
+  assign o_ar_ready = ar_skid_ready && !ar_fifo_full[ar_id];
+  assign ar_push    = i_ar_valid && o_ar_ready;
+
+  awl_axi_skid #(
+      .WIDTH(AR_PAY_W)
+  ) u_ar_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_ar_valid && !ar_fifo_full[ar_id]),
+      .o_ready(ar_skid_ready),
+      .i_data ({ar_id, i_ar_line}),
+      .o_valid(ar_skid_valid),
+      .i_ready(i_axi_arready),
+      .o_data (ar_skid_data)
+  );
+
+  assign o_axi_arvalid = ar_skid_valid;
+  assign o_axi_arid    = ar_skid_data[AR_PAY_W-1-:AXI_ID_W];
+  assign o_axi_araddr  = {ar_skid_data[LINE_W-1:0], {OFFSET_W{1'b0}}};
+  assign o_axi_arlen   = AXI_LEN_LINE;
+  assign o_axi_arsize  = AXI_SIZE_BEAT;
+  assign o_axi_arburst = AXI_BURST_INCR;
+  assign o_axi_arlock  = 1'b0;
+  assign o_axi_arcache = AXI_CACHE_ATTR;
+  assign o_axi_arprot  = 3'b000;
+  assign o_axi_arqos   = 4'b0000;
+
+  // TRACKERS PER READ ID
+  for (genvar id = 0; id < AXI_IDS; id++) begin : g_rid
+    if (id < ID_USED) begin : g_used
+      logic push;
+      logic pop;
+
+      assign push = ar_push && (ar_id == AXI_ID_W'(id));
+      assign pop  = r_take_last && (i_axi_rid == AXI_ID_W'(id));
+
+      // The count is not needed, because full and empty come from the FIFO itself.
+      /* verilator lint_off PINCONNECTEMPTY */
+      awl_fifo #(
+          .WIDTH(TRK_HI_W),
+          .DEPTH(ID_DEPTH)
+      ) u_trk_fifo (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_push (push),
+          .i_data (i_ar_trk[TRK_IDX_W-1:AXI_ID_W]),
+          .o_full (ar_fifo_full[id]),
+          .i_pop  (pop),
+          .o_data (ar_fifo_hi[id]),
+          .o_empty(ar_fifo_empty[id]),
+          .o_count()
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+    end else begin : g_unused
+      assign ar_fifo_full[id]  = 1'b1;
+      assign ar_fifo_empty[id] = 1'b1;
+      assign ar_fifo_hi[id]    = '0;
+    end
+  end
+
+  // R ACCEPT
+  // A first beat waits for its ID's fill buffer. A second beat is always taken, because another
+  // ID's first beat may sit behind it.
+  assign o_axi_rready = run_r && (r_burst_r[i_axi_rid] || !i_fill_buf_busy[i_axi_rid]);
+  assign r_take       = i_axi_rvalid && o_axi_rready;
+  assign r_take_last  = r_take && r_burst_r[i_axi_rid];
+  assign r_bad        = (i_axi_rresp != AXI_RESP_OKAY);
+
+  always_comb begin
+    r_burst_nxt = r_burst_r;
+    r_err_nxt   = r_err_r;
+    if (r_take) begin
+      r_burst_nxt[i_axi_rid] = !r_burst_r[i_axi_rid];
+      if (!r_burst_r[i_axi_rid]) begin
+        r_err_nxt[i_axi_rid] = r_bad;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r_burst_r         <= '0;
+      r_err_r           <= '0;
+      r_valid_r         <= 1'b0;
+      fill_done_valid_r <= 1'b0;
+    end else begin
+      r_burst_r         <= r_burst_nxt;
+      r_err_r           <= r_err_nxt;
+      r_valid_r         <= r_take;
+      fill_done_valid_r <= r_take_last;
+    end
+  end
+
+  // R BEAT AND FILL DONE
+  always_ff @(posedge i_clk) begin
+    if (r_take) begin
+      r_id_r          <= i_axi_rid;
+      r_beat_r        <= r_burst_r[i_axi_rid];
+      r_data_r        <= i_axi_rdata;
+      fill_done_trk_r <= {ar_fifo_hi[i_axi_rid], i_axi_rid};
+      fill_done_err_r <= r_err_r[i_axi_rid] || r_bad;
+    end
+  end
+
+  assign o_r_valid         = r_valid_r;
+  assign o_r_id            = r_id_r;
+  assign o_r_beat          = r_beat_r;
+  assign o_r_data          = r_data_r;
+  assign o_fill_done_valid = fill_done_valid_r;
+  assign o_fill_done_trk   = fill_done_trk_r;
+  assign o_fill_done_err   = fill_done_err_r;
+
+  // AW ISSUE
+  awl_axi_skid #(
+      .WIDTH(AW_PAY_W)
+  ) u_aw_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_aw_valid),
+      .o_ready(o_aw_ready),
+      .i_data ({i_aw_wb, i_aw_line}),
+      .o_valid(aw_skid_valid),
+      .i_ready(i_axi_awready),
+      .o_data (aw_skid_data)
+  );
+
+  assign o_axi_awvalid = aw_skid_valid;
+  assign o_axi_awid    = aw_skid_data[AW_PAY_W-1-:WB_IDX_W];
+  assign o_axi_awaddr  = {aw_skid_data[LINE_W-1:0], {OFFSET_W{1'b0}}};
+  assign o_axi_awlen   = AXI_LEN_LINE;
+  assign o_axi_awsize  = AXI_SIZE_BEAT;
+  assign o_axi_awburst = AXI_BURST_INCR;
+  assign o_axi_awlock  = 1'b0;
+  assign o_axi_awcache = AXI_CACHE_ATTR;
+  assign o_axi_awprot  = 3'b000;
+  assign o_axi_awqos   = 4'b0000;
+  assign aw_fire       = o_axi_awvalid && i_axi_awready;
+
+  // W ORDER
+  // An entry joins the W order when its AW is accepted, so W never runs ahead of AW.
+  awl_fifo #(
+      .WIDTH(WB_IDX_W),
+      .DEPTH(WB_ENTRIES)
+  ) u_w_order (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (aw_fire),
+      .i_data (o_axi_awid),
+      .o_full (wq_full),
+      .i_pop  (wq_pop),
+      .o_data (wq_head),
+      .o_empty(wq_empty),
+      .o_count(wq_count)
+  );
+
+  // LINE STORE READS
+  // Slots are counted from registers only, so three are needed to read one beat per cycle.
+  assign ls_rd         = !wq_empty && (w_slots_r < W_SLOT_CNT_W'(W_SLOTS));
+  assign wq_pop        = ls_rd && ls_beat_r;
+  assign o_ls_rd_valid = ls_rd;
+  assign o_ls_rd_idx   = wq_head;
+  assign o_ls_rd_beat  = ls_beat_r;
+
+  always_comb begin
+    w_slots_nxt = w_slots_r;
+    if (ls_rd && !w_fire) begin
+      w_slots_nxt = w_slots_r + 1'b1;
+    end else if (!ls_rd && w_fire) begin
+      w_slots_nxt = w_slots_r - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ls_beat_r      <= 1'b0;
+      ls_pend_r      <= 1'b0;
+      ls_pend_last_r <= 1'b0;
+      w_slots_r      <= '0;
+    end else begin
+      ls_beat_r      <= ls_beat_r ^ ls_rd;
+      ls_pend_r      <= ls_rd;
+      ls_pend_last_r <= ls_beat_r;
+      w_slots_r      <= w_slots_nxt;
+    end
+  end
+
+  // W BEAT BUFFER
+  assign w_pay_in    = {i_ls_rdata, i_ls_rstrb, ls_pend_last_r};
+  assign w_fire      = w_valid_r && i_axi_wready;
+  assign w_out_free  = !w_valid_r || i_axi_wready;
+  assign w_skid_pop  = w_out_free && !w_skid_empty;
+  assign w_skid_push = ls_pend_r && !(w_out_free && w_skid_empty);
+
+  awl_fifo #(
+      .WIDTH(W_PAY_W),
+      .DEPTH(W_SKID_DEPTH)
+  ) u_w_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (w_skid_push),
+      .i_data (w_pay_in),
+      .o_full (w_skid_full),
+      .i_pop  (w_skid_pop),
+      .o_data (w_skid_head),
+      .o_empty(w_skid_empty),
+      .o_count(w_skid_count)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w_valid_r <= 1'b0;
+    end else if (w_out_free) begin
+      w_valid_r <= !w_skid_empty || ls_pend_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (w_out_free) begin
+      w_pay_r <= w_skid_empty ? w_pay_in : w_skid_head;
+    end
+  end
+
+  assign o_axi_wvalid = w_valid_r;
+  assign o_axi_wdata  = w_pay_r[W_PAY_W-1-:BEAT_W];
+  assign o_axi_wstrb  = w_pay_r[BEAT_BYTES:1];
+  assign o_axi_wlast  = w_pay_r[0];
+
+  // B
+  assign o_axi_bready = run_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b_valid_r <= 1'b0;
+    end else begin
+      b_valid_r <= i_axi_bvalid && o_axi_bready;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_axi_bvalid && o_axi_bready) begin
+      b_wb_r  <= i_axi_bid;
+      b_err_r <= (i_axi_bresp != AXI_RESP_OKAY);
+    end
+  end
+
+  assign o_b_valid = b_valid_r;
+  assign o_b_wb    = b_wb_r;
+  assign o_b_err   = b_err_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [AXI_IDS-1:0] aw_open_r;  // AW accepted, B not yet received
+  logic               w_beat_r;  // next W beat is the second of its burst
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_open_r <= '0;
+      w_beat_r  <= 1'b0;
+    end else begin
+      if (aw_fire) begin
+        aw_open_r[o_axi_awid] <= 1'b1;
+      end
+      if (i_axi_bvalid && o_axi_bready) begin
+        aw_open_r[i_axi_bid] <= 1'b0;
+      end
+      if (w_fire) begin
+        w_beat_r <= !w_beat_r;
+      end
+    end
+  end
+
+  property p_quiet_after_reset;
+    @(posedge i_clk)
+    !i_rst_n |=> !o_axi_arvalid && !o_axi_awvalid && !o_axi_wvalid && !o_axi_rready && !o_axi_bready
+        && !o_r_valid && !o_fill_done_valid && !o_b_valid && !o_ls_rd_valid;
+  endproperty
+  assert property (p_quiet_after_reset)
+  else $error("awl_axi: channel active in the cycle after reset");
+
+  property p_ar_stable;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (o_axi_arvalid && !i_axi_arready) |=>
+        (o_axi_arvalid && $stable(
+        o_axi_arid
+    ) && $stable(
+        o_axi_araddr
+    ));
+  endproperty
+  assert property (p_ar_stable)
+  else $error("awl_axi: AR changed while stalled");
+
+  property p_aw_stable;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (o_axi_awvalid && !i_axi_awready) |=>
+        (o_axi_awvalid && $stable(
+        o_axi_awid
+    ) && $stable(
+        o_axi_awaddr
+    ));
+  endproperty
+  assert property (p_aw_stable)
+  else $error("awl_axi: AW changed while stalled");
+
+  property p_w_stable;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (o_axi_wvalid && !i_axi_wready) |=>
+        (o_axi_wvalid && $stable(
+        o_axi_wdata
+    ) && $stable(
+        o_axi_wstrb
+    ) && $stable(
+        o_axi_wlast
+    ));
+  endproperty
+  assert property (p_w_stable)
+  else $error("awl_axi: W changed while stalled");
+
+  property p_wlast_second_beat;
+    @(posedge i_clk) disable iff (!i_rst_n) w_fire |-> (o_axi_wlast == w_beat_r);
+  endproperty
+  assert property (p_wlast_second_beat)
+  else $error("awl_axi: WLAST not on the second beat");
+
+  property p_w_slots_match;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    32'(w_slots_r) == 32'(w_valid_r) + 32'(w_skid_count) + 32'(ls_pend_r);
+  endproperty
+  assert property (p_w_slots_match)
+  else $error("awl_axi: W slot count out of step");
+
+  property p_w_skid_room;
+    @(posedge i_clk) disable iff (!i_rst_n) w_skid_push |-> !w_skid_full;
+  endproperty
+  assert property (p_w_skid_room)
+  else $error("awl_axi: W beat buffer overflow");
+
+  property p_w_order_room;
+    @(posedge i_clk) disable iff (!i_rst_n) aw_fire |-> (!wq_full && 32'(wq_count) < WB_ENTRIES);
+  endproperty
+  assert property (p_w_order_room)
+  else $error("awl_axi: W order FIFO overflow");
+
+  property p_aw_entry_legal;
+    @(posedge i_clk) disable iff (!i_rst_n) aw_fire |-> (32'(o_axi_awid) < WB_ENTRIES);
+  endproperty
+  assert property (p_aw_entry_legal)
+  else $error("awl_axi: AWID beyond the write-back entries");
+
+  property p_aw_once;
+    @(posedge i_clk) disable iff (!i_rst_n) aw_fire |-> !aw_open_r[o_axi_awid];
+  endproperty
+  assert property (p_aw_once)
+  else $error("awl_axi: second AW for an entry awaiting B");
+
+  property p_b_expected;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_axi_bvalid && o_axi_bready) |-> aw_open_r[i_axi_bid];
+  endproperty
+  assert property (p_b_expected)
+  else $error("awl_axi: B for an ID with no write outstanding");
+
+  property p_r_expected;
+    @(posedge i_clk) disable iff (!i_rst_n) r_take |-> !ar_fifo_empty[i_axi_rid];
+  endproperty
+  assert property (p_r_expected)
+  else $error("awl_axi: R for an ID with no read outstanding");
+
+  property p_rlast_second_beat;
+    @(posedge i_clk) disable iff (!i_rst_n) r_take |-> (i_axi_rlast == r_burst_r[i_axi_rid]);
+  endproperty
+  assert property (p_rlast_second_beat)
+  else $error("awl_axi: RLAST not on the second beat");
+`endif
+
+endmodule
