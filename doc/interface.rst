@@ -783,7 +783,11 @@ Data banks (``awl_data``)
 - ``o_slot_rd_*`` reads a whole line and its byte enables from an ingress slot, combinationally.
   ``o_slot_release`` pulses once per consumed write slot.
 - ``o_wb_ready_*`` pulses when a line store entry holds its data, and ``o_fwd_done_*`` when a
-  forward has been read out.
+  forward has been read out. A forward takes one queue slot of its set's bank, which bounds the
+  forwards waiting for the response port.
+- A merge that replaces every byte of a word that had a double-bit error writes that word with good
+  check bits, because none of the old data survives. A merge that keeps any old byte of such a word
+  writes it poisoned.
 
 Tag row format
 --------------

@@ -1,4 +1,5 @@
 rtl/awl_pkg.sv
+rtl/awl_data_pkg.sv
 rtl/prim/awl_fifo.sv
 rtl/prim/awl_rr_arb.sv
 rtl/prim/awl_secded_enc.sv
@@ -9,6 +10,12 @@ rtl/awl_tagpipe.sv
 rtl/awl_mshr.sv
 rtl/awl_axi_skid.sv
 rtl/awl_axi.sv
+rtl/awl_data_ecc_enc.sv
+rtl/awl_data_ecc_dec.sv
+rtl/awl_data_bank.sv
+rtl/awl_data_fill.sv
+rtl/awl_data_store.sv
+rtl/awl_data_rsp.sv
 rtl/awl_data.sv
 rtl/awl_part.sv
 rtl/awl_stash.sv

@@ -1,0 +1,45 @@
+#!/usr/bin/env bash
+# Usage: dv/unit/data/run.sh [build directory]
+set -euo pipefail
+
+build_dir=${1:-build/data}
+seed=${SEED:-1}
+mkdir -p "$build_dir"
+
+sources="rtl/awl_pkg.sv rtl/awl_data_pkg.sv rtl/prim/awl_fifo.sv rtl/prim/awl_rr_arb.sv
+  rtl/prim/awl_secded_enc.sv rtl/prim/awl_secded_dec.sv rtl/prim/awl_ram_sp.sv
+  rtl/awl_data_ecc_enc.sv rtl/awl_data_ecc_dec.sv rtl/awl_data_bank.sv rtl/awl_data_fill.sv
+  rtl/awl_data_store.sv rtl/awl_data_rsp.sv rtl/awl_data.sv dv/unit/data/awl_data_tb.sv"
+
+passed=0
+failed=0
+
+# name | parameters
+configs=(
+  "full|-GSETS=2048 -GWAYS=16 -GWB_ENTRIES=16"
+  "small|-GSETS=4 -GWAYS=4 -GWB_ENTRIES=4"
+)
+
+for entry in "${configs[@]}"; do
+  IFS='|' read -r name params <<<"$entry"
+  dir="$build_dir/$name"
+  log="$dir.log"
+  # shellcheck disable=SC2086
+  if verilator --binary -j 2 --quiet --assert --timing -Wno-fatal -Wno-lint -Wno-style \
+    --x-assign unique --x-initial unique --top-module awl_data_tb --Mdir "$dir" \
+    $params -GSEED="$seed" $sources >"$log" 2>&1 &&
+    "$dir/Vawl_data_tb" +verilator+rand+reset+2 +verilator+seed+"$seed" >>"$log" 2>&1; then
+    :
+  fi
+  result=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -1 || true)
+  if [ -n "$result" ] && [ "${result#* passed, }" = "0 failed" ] && ! grep -q '%Error' "$log"; then
+    echo "PASS $name: $result $(grep '^RATE' "$log" || true)"
+    passed=$((passed + 1))
+  else
+    echo "FAIL $name: ${result:-no result} (see $log)"
+    failed=$((failed + 1))
+  fi
+done
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
