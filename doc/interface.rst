@@ -695,6 +695,13 @@ Issue rules (``awl_ingress``)
 - Classes RD, WB, ST and MT share the pipeline by weighted round robin with weights from
   ``ARB_WEIGHT`` (a weight of 0 counts as 1). Class IN has priority over all.
 - Within a class, woken entries go oldest first, ahead of entries that have never issued.
+- An entry that has been eligible for 128 cycles without issue becomes urgent. Urgent entries go
+  oldest first, ahead of the weighted round robin, so every RD, WB, ST and MT entry issues within
+  ``128 + N - 1`` eligible cycles, ``N`` being the sum of the RD, WB and ST credits and
+  ``MT_DEPTH`` (163 at the defaults), not counting cycles taken by class IN.
+- An operation is picked in one cycle and issued in the next. If its tag bank stalls in the issue
+  cycle, it is not issued and stays eligible.
+- ``awl_data`` never releases a slot in the cycle of that slot's commit.
 - A returned entry sleeps with its reason. ``RET_SET_FULL``, ``RET_TRK_FULL`` and
   ``RET_LINE_BUSY`` wake on ``i_evt_trk_close``, ``RET_WB_FULL`` and ``RET_LINE_BUSY`` wake on
   ``i_evt_wb_free``, and ``RET_BANK_FULL`` and ``RET_REPLAY`` wake at once. An event seen between

@@ -5,6 +5,9 @@ rtl/prim/awl_rr_arb.sv
 rtl/prim/awl_secded_enc.sv
 rtl/prim/awl_secded_dec.sv
 rtl/prim/awl_ram_sp.sv
+rtl/awl_ingress_wdata.sv
+rtl/awl_ingress_pick.sv
+rtl/awl_ingress_entry.sv
 rtl/awl_ingress.sv
 rtl/awl_tagpipe.sv
 rtl/awl_mshr.sv

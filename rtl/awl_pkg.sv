@@ -1,6 +1,9 @@
 // Shared widths, encodings and records of the cache slice.
 package awl_pkg;
 
+  // Every unit imports the whole package and uses a part of it.
+  /* verilator lint_off UNUSEDPARAM */
+
   // ADDRESS AND DATA
   localparam int ADDR_W = 48;
   localparam int OFFSET_W = 6;
@@ -229,9 +232,11 @@ package awl_pkg;
     return fold;
   endfunction
 
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [DATA_BANK_W-1:0] data_bank_of(input logic [SET_IDX_W-1:0] set);
     return set[DATA_BANK_W-1:0];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Upstream slice hash: XOR of the line address in 5-bit chunks, low chunk first.
   function automatic logic [SLICE_ID_W-1:0] slice_of(input logic [LINE_W-1:0] line);
@@ -240,5 +245,7 @@ package awl_pkg;
     for (int i = 0; i < LINE_W; i++) fold[i%SLICE_ID_W] ^= line[i];
     return fold;
   endfunction
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

@@ -1,0 +1,250 @@
+=======================
+awl_ingress unit note
+=======================
+
+The ingress unit holds every request from its acceptance until the tag pipeline has finished with
+it, and issues at most one operation per cycle into P0. It is built from four modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``awl_ingress``
+     - port decode, misroute check, pipeline shadow, age order, answers, credits, reservations
+   * - ``awl_ingress_entry``
+     - one header entry: its operation, its state from accept to free, and its eligibility
+   * - ``awl_ingress_pick``
+     - class priority, weighted round robin and the order within a class
+   * - ``awl_ingress_wdata``
+     - line data buffer of one write class, filled in request order
+
+Entries
+=======
+
+Each class has its own header entries, numbered by ``op.slot`` within the class.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Source
+     - Entries
+     - Line data
+     - Freed
+   * - RD
+     - core reads and the reserved core opcode
+     - ``RD_CREDITS``
+     - none
+     - at commit, or when the ERR response is taken
+   * - WB
+     - core full-line and partial writes
+     - ``WB_CREDITS``
+     - one line per entry
+     - when the completion is taken and ``i_slot_release`` has arrived
+   * - ST
+     - stash port
+     - ``ST_CREDITS``
+     - one line per entry
+     - as WB
+   * - MT
+     - maintenance operations (``i_mt_*``)
+     - ``MT_DEPTH``
+     - none
+     - at commit
+   * - IN
+     - internal operations (``i_in_*``)
+     - ``IN_DEPTH``
+     - none
+     - at commit
+
+An entry moves through these states:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Meaning
+   * - FREE
+     - unused
+   * - DATA
+     - a write waiting for its two data beats
+   * - READY
+     - may be picked when eligible
+   * - PICK
+     - in the issue register for one cycle
+   * - PIPE
+     - issued, in P0 to P4
+   * - SLEEP
+     - returned, waiting for its wake event
+   * - FIN
+     - committed write or refused request, waiting for its answer, its slot release or its misroute
+       log entry
+
+A credit is owed back whenever an RD, WB or ST entry goes to FREE. The owed count of each class
+starts at the class size after reset, and one credit per class leaves per cycle once
+``i_init_done`` has been seen. The request ports are ready from the cycle after ``i_init_done``
+rises, which is never later than the first credit.
+
+The line data buffers are flops rather than RAM, because ``o_slot_rd_data`` must return a whole
+line in the cycle that ``awl_data`` asks for it. Each write class keeps a queue of the slots that
+still wait for data, in request order. ``o_cwd_ready`` (``o_swd_ready``) is high while that queue
+is not empty, or when a write is accepted in the same cycle, whose beat 0 then goes straight to its
+new slot. Byte enables of a full-line write read back as all ones.
+
+Issue
+=====
+
+The issue path is two stages. In the pick stage the arbiter chooses one entry from registered
+entry state, and the chosen operation is registered. In the next cycle it drives ``o_issue_valid``
+and ``o_issue_op``. An entry is eligible when all of these hold:
+
+- it is READY, which for a write means both beats have arrived;
+- no operation to its line is in the issue register or in P1 to P3, so that none will be in P1 to
+  P4 when it issues. Each entry compares its line with the issue register once per cycle and
+  shifts the result for three cycles, and a new entry takes the same three bits from a comparison
+  at accept;
+- no older entry of its class to the same line is uncommitted. Each entry records the youngest
+  such entry at accept and waits for that one to commit, because same-class entries to one line
+  commit in acceptance order;
+- its tag bank is not in ``i_tag_bank_stall``;
+- its data bank has ``i_bank_q_free`` at least two more than twice the number of operations to
+  that bank in the issue register and P1 to P4.
+
+Maintenance operations are exempt from the two line rules, because their line field holds a set,
+and they never block other entries. A bank stall can rise between the pick and the issue, so the
+issue register checks ``i_tag_bank_stall`` again. When the bank is stalled it drops
+``o_issue_valid`` and the entry goes back to READY.
+
+The arbiter chooses in this order:
+
+#. Class IN, whenever it has an eligible entry.
+#. The oldest urgent entry of any other class (see Starvation bound).
+#. The class chosen by weighted round robin among RD, WB, ST and MT. The current class keeps the
+   grant while it has an eligible entry and has had fewer consecutive grants than its weight
+   (``ARB_WEIGHT``, 0 counts as 1). Otherwise the next class in the order RD, WB, ST, MT with an
+   eligible entry takes over.
+
+Within a class, woken entries go ahead of entries that have never issued. Within that tier,
+entries whose tag bank is not in ``i_tag_bank_busy`` go first, and then the oldest entry wins. Age
+is kept as an order matrix over all entries, set at accept, so the same matrix orders the class
+picks, the urgent pick and the reservations.
+
+With no stalls the unit issues one operation per cycle whenever some entry is eligible.
+
+Retry
+=====
+
+A returned operation puts its entry to sleep with the return reason.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reason
+     - Wakes on
+   * - ``RET_SET_FULL``, ``RET_TRK_FULL``
+     - ``i_evt_trk_close``
+   * - ``RET_WB_FULL``
+     - ``i_evt_wb_free``
+   * - ``RET_LINE_BUSY``
+     - either event
+   * - ``RET_BANK_FULL``, ``RET_REPLAY``, any other value
+     - at once
+
+Events are recorded from the cycle of issue until the return, and an event in the return cycle
+counts too, so an entry whose event came while its operation was in the pipeline wakes at once.
+Every sleeper of a reason wakes on one event, and those that again find no resource sleep again.
+
+``o_resv_trk_*`` names the oldest entry that has been returned with ``RET_TRK_FULL`` and has not
+yet committed, and ``o_resv_wb_*`` the same for ``RET_WB_FULL``. A reservation is held until its
+entry commits, whatever that entry's later returns.
+
+Answers and errors
+==================
+
+Error responses (RD) and completions (WB and ST) each have an output register that holds one
+answer until it is taken, and the lowest-numbered entry that owes an answer is loaded next. A
+committed write owes a completion when ``commit.complete`` is set, with ``commit.status``. It owes
+a slot release when its commit has ``bank_wr_full``, ``bank_wr_part`` or ``store_from_slot``.
+
+A request is refused when its opcode is illegal for its port, or when ``i_misroute_en`` is set and
+``slice_of(line)`` differs from ``i_slice_id``. A refused request never issues.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - Answer
+   * - core read, misrouted
+     - ERR response on ``o_err_rsp_*``, misroute logged
+   * - core reserved opcode
+     - ERR response, logged only when it is also misrouted
+   * - core or stash write, misrouted
+     - both data beats taken and dropped, then an ERR completion, misroute logged
+   * - stash read or reserved opcode
+     - ERR completion, no data taken, logged only when it is also misrouted
+
+``o_misroute`` pulses once per logged request with its line on ``o_misroute_line``, one per cycle.
+When both ports refuse a request in the same cycle, the second is logged in a later cycle. An entry
+is freed only after its log pulse.
+
+For a stash the mode is sampled at accept: ``op.stash`` is set unless the mode is off, and
+``op.hint`` is ``i_sreq_hint`` when the mode is LLC plus hint or the reserved value 3.
+
+Starvation bound
+================
+
+Weights alone cannot bound the wait of one entry, because woken entries of its class go ahead of
+it and can come back after every tracker close. Each entry therefore counts the cycles in which it
+is eligible and is not picked. At 128 such cycles the entry becomes urgent, and urgent entries are
+picked oldest first ahead of the weighted round robin. The count is cleared when the entry is
+picked.
+
+Let ``N = RD_CREDITS + WB_CREDITS + ST_CREDITS + MT_DEPTH``. An RD, WB, ST or MT entry that stays
+eligible is picked within ``128 + N - 1`` consecutive cycles, not counting cycles in which a class
+IN operation is picked. At the default sizes ``N = 36`` and the bound is 163 cycles, whatever the
+weights. The argument:
+
+- after at most 128 counted cycles the entry is urgent;
+- from then on every counted cycle picks an urgent entry at least as old as this one, and each of
+  the at most ``N - 1`` older entries is picked once. A picked entry needs another 128 cycles to
+  become urgent again, which is longer than the rest of the wait, provided that fewer than
+  ``128 - N + 1`` class IN operations are picked meanwhile.
+
+Class IN has strict priority and is bounded by its own source (fill errors, ``IN_DEPTH`` entries).
+The bound is checked by an assertion in every RD, WB, ST and MT entry, with a counter that is
+cleared whenever the entry is not eligible or is picked and that does not advance in class IN
+cycles.
+
+Assertions
+==========
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Checks
+   * - ``awl_ingress``
+     - a request always finds a free entry of its class; owed credits plus entries in use never
+       exceed the class size; no issue to a stalled tag bank; no two operations to one line in P0
+       to P4 (maintenance excepted); error response and both completions stay stable until taken;
+       maintenance and internal operations stay valid and stable until taken; a commit names an
+       entry in PIPE; a slot release names a committed write that waits for one; write data only
+       for entries in DATA; the issue register and the entry in PICK agree; a reservation never
+       names a free entry; no credit before initialization has ended
+   * - ``awl_ingress_entry``
+     - starvation bound
+   * - ``awl_ingress_pick``
+     - at most one entry picked, only an eligible one, and some entry picked whenever one is
+       eligible
+   * - ``awl_ingress_wdata``
+     - ``last`` on beat 1 only; never more waiting writes than slots; slot numbers in range; beat 1
+       only for a waiting write
+
+Verification status
+===================
+
+The unit has no testbench of its own. Verilator ``--lint-only -Wall`` and slang were run on it
+alone at the default, layout and formal parameters and at small credit counts, and Yosys
+elaboration found no latch, loop, undriven or multiply driven net. Its behaviour, including the
+starvation assertion, is checked by the top-level tests.

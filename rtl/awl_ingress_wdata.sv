@@ -1,0 +1,136 @@
+// Line data buffer of one write class, filled in request order.
+module awl_ingress_wdata
+  import awl_pkg::*;
+#(
+    parameter int SLOTS = 8
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_run,
+
+    // REQUESTS THAT SEND DATA
+    input logic              i_req_push,
+    input logic [SLOT_W-1:0] i_req_slot,
+    input logic              i_req_full,
+
+    // WRITE DATA CHANNEL
+    input  logic                  i_wd_valid,
+    output logic                  o_wd_ready,
+    input  logic [    BEAT_W-1:0] i_wd_data,
+    input  logic [BEAT_BYTES-1:0] i_wd_be,
+    input  logic                  i_wd_last,
+
+    // LINE COMPLETE
+    output logic              o_done,
+    output logic [SLOT_W-1:0] o_done_slot,
+
+    // SLOT READ PORT
+    input  logic [    SLOT_W-1:0] i_rd_slot,
+    output logic [ LINE_BITS-1:0] o_rd_data,
+    output logic [LINE_BYTES-1:0] o_rd_be
+);
+
+  localparam int COUNT_W = $clog2(SLOTS + 1);
+  localparam int INDEX_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
+
+  // Flops rather than a RAM wrapper, because the bank scheduler reads a whole line in the cycle it
+  // asks for it.
+  logic [  SLOTS-1:0][BEATS-1:0][    BEAT_W-1:0] data_r;
+  logic [  SLOTS-1:0][BEATS-1:0][BEAT_BYTES-1:0] be_r;
+  logic [  SLOTS-1:0]                            full_r;
+
+  logic                                          beat_r;
+  logic                                          fire;
+  logic                                          waiting_empty;
+  logic                                          waiting_full;
+  logic [ SLOT_W-1:0]                            head_slot;
+  logic [ SLOT_W-1:0]                            target_slot;
+  logic [COUNT_W-1:0]                            unused_waiting_count;
+  logic [INDEX_W-1:0]                            write_index;
+  logic [INDEX_W-1:0]                            push_index;
+  logic [INDEX_W-1:0]                            read_index;
+
+  // WRITES WAITING FOR DATA
+  awl_fifo #(
+      .WIDTH(SLOT_W),
+      .DEPTH(SLOTS)
+  ) u_waiting (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_req_push),
+      .i_data (i_req_slot),
+      .o_full (waiting_full),
+      .i_pop  (fire && beat_r),
+      .o_data (head_slot),
+      .o_empty(waiting_empty),
+      .o_count(unused_waiting_count)
+  );
+
+  // BEAT ACCEPT
+  // A write accepted in this cycle can send beat 0 at once, so its slot bypasses the queue.
+  assign o_wd_ready = i_run && (!waiting_empty || i_req_push);
+  assign target_slot = waiting_empty ? i_req_slot : head_slot;
+  assign fire = i_wd_valid && o_wd_ready;
+
+  assign write_index = target_slot[INDEX_W-1:0];
+  assign push_index = i_req_slot[INDEX_W-1:0];
+  assign read_index = i_rd_slot[INDEX_W-1:0];
+
+  assign o_done = fire && beat_r;
+  assign o_done_slot = target_slot;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_r <= 1'b0;
+    end else if (fire) begin
+      beat_r <= !beat_r;
+    end
+  end
+
+  // STORAGE
+  always_ff @(posedge i_clk) begin
+    if (fire) begin
+      data_r[write_index][beat_r] <= i_wd_data;
+      be_r[write_index][beat_r]   <= i_wd_be;
+    end
+    if (i_req_push) begin
+      full_r[push_index] <= i_req_full;
+    end
+  end
+
+  // READ PORT
+  assign o_rd_data = data_r[read_index];
+  assign o_rd_be   = full_r[read_index] ? '1 : be_r[read_index];
+
+  // Slot numbers are below SLOTS, so their upper bits are always zero.
+  logic unused_slot_bits;
+  assign unused_slot_bits = ^{target_slot, i_req_slot, i_rd_slot};
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  property p_last_on_second_beat;
+    @(posedge i_clk) disable iff (!i_rst_n) fire |-> (i_wd_last == beat_r);
+  endproperty
+  assert property (p_last_on_second_beat)
+  else $error("awl_ingress_wdata: last flag on the wrong beat");
+
+  property p_push_has_room;
+    @(posedge i_clk) disable iff (!i_rst_n) i_req_push |-> !waiting_full;
+  endproperty
+  assert property (p_push_has_room)
+  else $error("awl_ingress_wdata: more writes waiting than slots");
+
+  property p_slot_in_range;
+    @(posedge i_clk) disable iff (!i_rst_n) i_req_push |-> (int'(i_req_slot) < SLOTS);
+  endproperty
+  assert property (p_slot_in_range)
+  else $error("awl_ingress_wdata: slot out of range");
+
+  property p_second_beat_has_head;
+    @(posedge i_clk) disable iff (!i_rst_n) (fire && beat_r) |-> !waiting_empty;
+  endproperty
+  assert property (p_second_beat_has_head)
+  else $error("awl_ingress_wdata: second beat without a waiting write");
+`endif
+
+endmodule
