@@ -2,19 +2,27 @@
 Register map
 =============
 
-The registers sit behind a 32-bit APB4 slave with a 12-bit byte address. Every access takes two
-cycles (setup and access) with ``PREADY`` high in the access phase, so there are no wait states.
-The C header ``sw/awl_regs.h`` gives the same map to software.
+The registers sit behind a 32-bit APB4 slave with a 12-bit byte address. Bits 1:0 of the address
+are ignored. Every access takes two cycles (setup and access) with ``PREADY`` high in the access
+phase, so there are no wait states. The C header ``sw/awl_regs.h`` gives the same map to software,
+with an offset, a reset value and a shift and mask for every field.
+
+The port is usable from the first cycle after reset and does not wait for the tag initialization
+walk. While ``i_rst_n`` is low, ``PREADY``, ``PSLVERR`` and ``PRDATA`` are low. An access phase
+that began while the block was in reset gets one wait state and then completes normally.
+
+A read returns the register value at the setup phase of its access. A write takes effect at the end
+of its access phase, so a read right behind it sees the new value.
 
 An access gets ``PSLVERR`` and changes nothing when:
 
 - its address is not in the map below;
 - it writes a read-only register;
 - it writes with ``PSTRB`` other than ``4'b1111``;
-- it starts a maintenance command while one is running.
+- it sets ``MAINT_CMD.START`` while a maintenance command is running (``MAINT_STATUS.BUSY``).
 
-Reads of write-only fields return 0. Access types: RW read-write, RO read-only, W1C write one to
-clear, WO write-only (reads as 0).
+Reads ignore ``PSTRB`` and ``PPROT``. A refused read returns 0. Reads of write-only fields return 0.
+Access types: RW read-write, RO read-only, W1C write one to clear, WO write-only (reads as 0).
 
 Map
 ===
@@ -47,7 +55,8 @@ Map
      - ``STATUS``
      - RO / W1C
      - 0
-     - [0] ``INIT_DONE`` (RO), [1] ``OCC_INEXACT`` (W1C, sticky)
+     - [0] ``INIT_DONE`` (RO, 1 once the tag initialization walk has ended), [1]
+       ``OCC_INEXACT`` (W1C, sticky)
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
@@ -58,7 +67,7 @@ Map
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - same bits as ``IRQ_STATUS``; ``o_irq`` is the OR of status AND enable
+     - same bits as ``IRQ_STATUS``. ``o_irq`` is the OR of status AND enable, in every cycle
    * - 0x020
      - ``PART_SEL``
      - RW
@@ -89,18 +98,19 @@ Map
      - ``PART_COMMIT``
      - WO
      - 0
-     - writing 1 to [0] applies the staged entry to partition ``PART_SEL`` in one cycle
+     - writing 1 to [0] applies the staged entry to partition ``PART_SEL`` in one cycle. Writing
+       0 does nothing
    * - 0x040
      - ``MAINT_CMD``
      - RW
      - 0
      - [0] operation (0 clean, 1 invalidate), [1] match (0 address range, 1 partition), [6:2]
-       partition, [31] ``START`` (write 1 to start, reads 0)
+       partition, [31] ``START`` (write 1 to start the command given by the same write, reads 0)
    * - 0x044
      - ``MAINT_LO_L``
      - RW
      - 0
-     - range low byte address [31:0]
+     - range low byte address [31:0]. Bits 5:0 are stored and ignored
    * - 0x048
      - ``MAINT_LO_H``
      - RW
@@ -110,7 +120,7 @@ Map
      - ``MAINT_HI_L``
      - RW
      - 0
-     - range high byte address [31:0]
+     - range high byte address [31:0]. Bits 5:0 are stored and ignored
    * - 0x050
      - ``MAINT_HI_H``
      - RW
@@ -120,17 +130,18 @@ Map
      - ``MAINT_STATUS``
      - RO / W1C
      - 0
-     - [0] ``BUSY`` (RO), [1] ``DONE`` (W1C), [2] ``WR_ERR`` (W1C)
+     - [0] ``BUSY`` (RO), [1] ``DONE`` (W1C), [2] ``WR_ERR`` (W1C). A start clears ``DONE``
+       and ``WR_ERR``
    * - 0x060
      - ``ECC_CORR_COUNT``
      - RO
      - 0
-     - corrected ECC errors, saturating
+     - corrected ECC errors, one per data bank and cycle, saturating
    * - 0x064
      - ``ECC_UNCORR_COUNT``
      - RO
      - 0
-     - uncorrectable ECC errors, saturating
+     - uncorrectable ECC errors, one per data bank and cycle, saturating
    * - 0x068
      - ``TAG_PARITY_COUNT``
      - RO
@@ -201,27 +212,27 @@ Map
      - RW
      - 0
      - [0] single-bit error on the next data bank write, [1] double-bit error on the next data bank
-       write, [2] tag parity error on the next tag row write; each bit clears when applied
+       write, [2] tag parity error on the next tag row write. Each bit clears when applied
    * - 0x0C0
      - ``HIT_COUNT``
      - RO
      - 0
-     - committed hits, wrapping
+     - committed core and stash requests that hit, wrapping
    * - 0x0C4
      - ``MISS_COUNT``
      - RO
      - 0
-     - committed misses (tracker allocations and non-allocating misses), wrapping
+     - committed core and stash requests that did not hit, wrapping
    * - 0x0C8
      - ``EVICT_COUNT``
      - RO
      - 0
-     - valid lines evicted or invalidated, wrapping
+     - valid lines evicted or invalidated, by any operation, wrapping
    * - 0x0CC
      - ``WB_COUNT``
      - RO
      - 0
-     - write-back entries allocated, wrapping
+     - write-back entries allocated, of every kind, wrapping
    * - 0x200 + 4p
      - ``OCC[p]``
      - RO
@@ -248,11 +259,84 @@ Map
      - 0
      - live mode and no-allocate, as ``PART_CFG``
 
-Notes
-=====
+Counters and logs
+=================
 
-- The staged maximum is 16 bits, so the largest quota is 65,535 lines, more than the 32,768 lines
-  of the full slice. The reset maximum therefore never limits a partition.
-- The log registers keep the latest event. ``VALID`` is cleared by writing 1 to it. A new event
-  overwrites the log whether or not ``VALID`` is set.
-- The event counters count commits, so an operation returned and replayed counts once.
+- The error counters are 32 bits wide and stop at 0xFFFFFFFF. The event counters at 0x0C0 to 0x0CC
+  wrap.
+- The event counters count commits (valid and not returned), so an operation returned and replayed
+  counts once. ``HIT_COUNT`` and ``MISS_COUNT`` count requests of the RD, WB and ST classes only,
+  and every committed request counts in exactly one of them. A miss is a tracker allocation, a
+  read merged into a pending miss, a read answered from the write-back buffer, or a write that
+  did not hit (allocating or not). Maintenance and internal operations are counted only in
+  ``EVICT_COUNT`` and ``WB_COUNT``.
+- The log registers keep the latest event. ``VALID`` is cleared by writing 1 to it, and other bits
+  of the write are ignored. A new event overwrites the log whether or not ``VALID`` is set, and an
+  event in the cycle of a clear leaves ``VALID`` set.
+- Several data banks can report ECC errors in one cycle. Each is counted, and one is logged: the
+  lowest bank with an uncorrectable error, else the lowest bank with a corrected one.
+- A read error and a write error in the same cycle are both counted. The write error is logged.
+- An ``IRQ_STATUS`` bit is set in the cycle after its event. An event in the cycle of a clear of its
+  bit leaves the bit set.
+
+Partition staging
+=================
+
+The staging registers hold one entry. A write of 1 to ``PART_COMMIT`` copies it, in the cycle after
+the access, into the table entry of ``PART_SEL``. The whole entry changes at once, and a read right
+behind the commit returns the new live values. A staged mode of 3 reads back as 3 in ``PART_CFG``
+and is applied, and read back in ``PART_LIVE_CFG``, as 2. Likewise a ``CTRL.STASH_MODE`` of 3 reads
+back as 3 and acts as 2.
+
+The staged maximum is 16 bits, so the largest quota is 65,535 lines, more than the 32,768 lines of
+the full slice. The reset maximum therefore never limits a partition.
+
+Error injection
+===============
+
+An ``INJECT`` bit stays set until the unit that applies it reports the injection done, and then
+clears. A data bank write applies bits 0 and 1 together: bit 1 wins when both are set, and both
+clear. A tag row write applies bit 2 alone. When software writes ``INJECT`` in the cycle that an
+injection is applied, the bits of that injection still clear, so the write is absorbed into the
+injection that was already armed. Software reads ``INJECT`` to see whether an injection is still
+pending.
+
+Maintenance
+===========
+
+A write to ``MAINT_CMD`` with ``START`` set starts the command given by bits 6:0 of the same write.
+The range registers and the command are copied at the start, so software can change them while the
+command runs. A command started during the tag initialization walk sets ``BUSY`` at once and is held
+until the walk ends. A second start while ``BUSY`` is set is refused with ``PSLVERR``, and
+``MAINT_CMD`` keeps its value. A write to ``MAINT_CMD`` without ``START`` only updates the register.
+
+The engine sends one operation per set and way, set 0 way 0 first, to the maintenance slot of the
+arbiter. It counts the operations that commit (returned ones are retried by the arbiter and commit
+later, in any order). When all ``SETS`` x ``WAYS`` have committed, it records the write-back entries
+that are occupied at that commit, including one taken by that commit, and waits until each of them
+has been freed at least once. Entries allocated later do not hold it. It then clears ``BUSY``, sets
+``DONE`` and ``IRQ_STATUS.MAINT_DONE``, and sets ``WR_ERR`` if a BRESP error arrived while the
+command ran (from the start to the completion). A reset drops the command.
+
+Completion bound
+----------------
+
+We derive the bound from the arbitration rules. It has not been measured at the top level. With
+``N = SETS x WAYS`` operations, ``w`` the MT weight and ``W`` the sum of the four weights of
+``ARB_WEIGHT`` (each 0 counted as 1), and ``R`` the cycles an operation holds one of the four
+maintenance entries of the ingress from acceptance to commit (about 6 without a return), the walk
+commits within
+
+``T_walk <= N x max(W / w, R / 4) + R`` cycles
+
+when no maintenance operation is returned. Every class with work gets its weight in each round, so
+under full load the MT class issues ``w`` of every ``W`` operations, and without other traffic the
+four entries limit it to about one operation per 1.5 cycles. Each returned operation adds at most
+the time until its wake event: a tracker closing (memory read latency plus the fill, about
+``L_R + 20`` cycles) or a write-back entry freeing (memory write latency plus the B, about
+``L_W + 2 x WB_ENTRIES`` cycles). Up to four returned operations wait at the same time. After the
+last commit, the occupied write-back entries are written within ``L_W + 2 x WB_ENTRIES`` cycles.
+
+At full size with the reset weights (``W = 9``, ``w = 1``), this is about 295,000 cycles (0.61 ms
+at 480 MHz) with every class busy, and about 49,000 cycles with no other traffic, plus the memory
+latencies of the returned operations.

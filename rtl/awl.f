@@ -22,5 +22,6 @@ rtl/awl_data_rsp.sv
 rtl/awl_data.sv
 rtl/awl_part.sv
 rtl/awl_stash.sv
+rtl/awl_cfg_maint.sv
 rtl/awl_cfg.sv
 rtl/awl_top.sv

@@ -1,0 +1,195 @@
+#ifndef AWL_REGS_H
+#define AWL_REGS_H
+
+#include <stdint.h>
+
+/* OFFSETS */
+#define AWL_REG_ID               0x000u
+#define AWL_REG_CTRL             0x004u
+#define AWL_REG_ARB_WEIGHT       0x008u
+#define AWL_REG_STATUS           0x00Cu
+#define AWL_REG_IRQ_STATUS       0x010u
+#define AWL_REG_IRQ_ENABLE       0x014u
+#define AWL_REG_PART_SEL         0x020u
+#define AWL_REG_PART_MASK        0x024u
+#define AWL_REG_PART_MIN         0x028u
+#define AWL_REG_PART_MAX         0x02Cu
+#define AWL_REG_PART_CFG         0x030u
+#define AWL_REG_PART_COMMIT      0x034u
+#define AWL_REG_MAINT_CMD        0x040u
+#define AWL_REG_MAINT_LO_L       0x044u
+#define AWL_REG_MAINT_LO_H       0x048u
+#define AWL_REG_MAINT_HI_L       0x04Cu
+#define AWL_REG_MAINT_HI_H       0x050u
+#define AWL_REG_MAINT_STATUS     0x054u
+#define AWL_REG_ECC_CORR_COUNT   0x060u
+#define AWL_REG_ECC_UNCORR_COUNT 0x064u
+#define AWL_REG_TAG_PARITY_COUNT 0x068u
+#define AWL_REG_AXI_RD_ERR_COUNT 0x06Cu
+#define AWL_REG_AXI_WR_ERR_COUNT 0x070u
+#define AWL_REG_MISROUTE_COUNT   0x074u
+#define AWL_REG_HINT_DROP_COUNT  0x078u
+#define AWL_REG_LOST_DIRTY_COUNT 0x07Cu
+#define AWL_REG_ECC_LOG_L        0x080u
+#define AWL_REG_ECC_LOG_H        0x084u
+#define AWL_REG_TAG_PARITY_LOG   0x088u
+#define AWL_REG_AXI_ERR_LOG_L    0x090u
+#define AWL_REG_AXI_ERR_LOG_H    0x094u
+#define AWL_REG_MISROUTE_LOG_L   0x098u
+#define AWL_REG_MISROUTE_LOG_H   0x09Cu
+#define AWL_REG_INJECT           0x0A0u
+#define AWL_REG_HIT_COUNT        0x0C0u
+#define AWL_REG_MISS_COUNT       0x0C4u
+#define AWL_REG_EVICT_COUNT      0x0C8u
+#define AWL_REG_WB_COUNT         0x0CCu
+
+/* Per-partition registers, p from 0 to AWL_PARTS - 1 */
+#define AWL_PARTS                  32u
+#define AWL_REG_OCC(p)             (0x200u + 4u * (uint32_t)(p))
+#define AWL_REG_PART_LIVE_MASK(p)  (0x400u + 16u * (uint32_t)(p))
+#define AWL_REG_PART_LIVE_MIN(p)   (0x404u + 16u * (uint32_t)(p))
+#define AWL_REG_PART_LIVE_MAX(p)   (0x408u + 16u * (uint32_t)(p))
+#define AWL_REG_PART_LIVE_CFG(p)   (0x40Cu + 16u * (uint32_t)(p))
+
+/* RESET VALUES */
+#define AWL_ID_RESET               0x41574C01u
+#define AWL_CTRL_RESET             0x00000005u
+#define AWL_ARB_WEIGHT_RESET       0x00001224u
+#define AWL_STATUS_RESET           0x00000000u
+#define AWL_IRQ_STATUS_RESET       0x00000000u
+#define AWL_IRQ_ENABLE_RESET       0x00000000u
+#define AWL_PART_SEL_RESET         0x00000000u
+#define AWL_PART_MASK_RESET        0x0000FFFFu
+#define AWL_PART_MIN_RESET         0x00000000u
+#define AWL_PART_MAX_RESET         0x0000FFFFu
+#define AWL_PART_CFG_RESET         0x00000000u
+#define AWL_PART_COMMIT_RESET      0x00000000u
+#define AWL_MAINT_CMD_RESET        0x00000000u
+#define AWL_MAINT_LO_L_RESET       0x00000000u
+#define AWL_MAINT_LO_H_RESET       0x00000000u
+#define AWL_MAINT_HI_L_RESET       0x00000000u
+#define AWL_MAINT_HI_H_RESET       0x00000000u
+#define AWL_MAINT_STATUS_RESET     0x00000000u
+#define AWL_COUNT_RESET            0x00000000u
+#define AWL_LOG_RESET              0x00000000u
+#define AWL_INJECT_RESET           0x00000000u
+#define AWL_OCC_RESET              0x00000000u
+#define AWL_PART_LIVE_MASK_RESET   0x0000FFFFu
+#define AWL_PART_LIVE_MIN_RESET    0x00000000u
+#define AWL_PART_LIVE_MAX_RESET    0x0000FFFFu
+#define AWL_PART_LIVE_CFG_RESET    0x00000000u
+
+/* FIELDS */
+#define AWL_CTRL_MISROUTE_EN_SHIFT 0u
+#define AWL_CTRL_MISROUTE_EN_MASK  0x00000001u
+#define AWL_CTRL_STASH_MODE_SHIFT  1u
+#define AWL_CTRL_STASH_MODE_MASK   0x00000006u
+
+#define AWL_STASH_MODE_OFF         0u
+#define AWL_STASH_MODE_LLC         1u
+#define AWL_STASH_MODE_HINT        2u
+
+#define AWL_ARB_WEIGHT_RD_SHIFT    0u
+#define AWL_ARB_WEIGHT_RD_MASK     0x0000000Fu
+#define AWL_ARB_WEIGHT_WB_SHIFT    4u
+#define AWL_ARB_WEIGHT_WB_MASK     0x000000F0u
+#define AWL_ARB_WEIGHT_ST_SHIFT    8u
+#define AWL_ARB_WEIGHT_ST_MASK     0x00000F00u
+#define AWL_ARB_WEIGHT_MT_SHIFT    12u
+#define AWL_ARB_WEIGHT_MT_MASK     0x0000F000u
+
+#define AWL_STATUS_INIT_DONE_SHIFT   0u
+#define AWL_STATUS_INIT_DONE_MASK    0x00000001u
+#define AWL_STATUS_OCC_INEXACT_SHIFT 1u
+#define AWL_STATUS_OCC_INEXACT_MASK  0x00000002u
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define AWL_IRQ_MAINT_DONE_SHIFT   0u
+#define AWL_IRQ_MAINT_DONE_MASK    0x00000001u
+#define AWL_IRQ_ECC_CORR_SHIFT     1u
+#define AWL_IRQ_ECC_CORR_MASK      0x00000002u
+#define AWL_IRQ_ECC_UNCORR_SHIFT   2u
+#define AWL_IRQ_ECC_UNCORR_MASK    0x00000004u
+#define AWL_IRQ_TAG_PARITY_SHIFT   3u
+#define AWL_IRQ_TAG_PARITY_MASK    0x00000008u
+#define AWL_IRQ_AXI_RD_SHIFT       4u
+#define AWL_IRQ_AXI_RD_MASK        0x00000010u
+#define AWL_IRQ_AXI_WR_SHIFT       5u
+#define AWL_IRQ_AXI_WR_MASK        0x00000020u
+#define AWL_IRQ_MISROUTE_SHIFT     6u
+#define AWL_IRQ_MISROUTE_MASK      0x00000040u
+#define AWL_IRQ_HINT_DROP_SHIFT    7u
+#define AWL_IRQ_HINT_DROP_MASK     0x00000080u
+#define AWL_IRQ_LOST_DIRTY_SHIFT   8u
+#define AWL_IRQ_LOST_DIRTY_MASK    0x00000100u
+#define AWL_IRQ_ALL_MASK           0x000001FFu
+
+#define AWL_PART_SEL_PID_SHIFT     0u
+#define AWL_PART_SEL_PID_MASK      0x0000001Fu
+#define AWL_PART_MASK_WAYS_SHIFT   0u
+#define AWL_PART_MASK_WAYS_MASK    0x0000FFFFu
+#define AWL_PART_MIN_LINES_SHIFT   0u
+#define AWL_PART_MIN_LINES_MASK    0x0000FFFFu
+#define AWL_PART_MAX_LINES_SHIFT   0u
+#define AWL_PART_MAX_LINES_MASK    0x0000FFFFu
+#define AWL_PART_CFG_MODE_SHIFT    0u
+#define AWL_PART_CFG_MODE_MASK     0x00000003u
+#define AWL_PART_CFG_NO_ALLOC_SHIFT 2u
+#define AWL_PART_CFG_NO_ALLOC_MASK 0x00000004u
+#define AWL_PART_COMMIT_APPLY_SHIFT 0u
+#define AWL_PART_COMMIT_APPLY_MASK 0x00000001u
+
+#define AWL_PART_MODE_OFF          0u
+#define AWL_PART_MODE_MASK         1u
+#define AWL_PART_MODE_QUOTA        2u
+
+#define AWL_MAINT_CMD_INVALIDATE_SHIFT 0u
+#define AWL_MAINT_CMD_INVALIDATE_MASK  0x00000001u
+#define AWL_MAINT_CMD_BY_PID_SHIFT     1u
+#define AWL_MAINT_CMD_BY_PID_MASK      0x00000002u
+#define AWL_MAINT_CMD_PID_SHIFT        2u
+#define AWL_MAINT_CMD_PID_MASK         0x0000007Cu
+#define AWL_MAINT_CMD_START_SHIFT      31u
+#define AWL_MAINT_CMD_START_MASK       0x80000000u
+
+/* MAINT_LO_H and MAINT_HI_H hold byte address bits 47:32 */
+#define AWL_MAINT_ADDR_H_SHIFT     0u
+#define AWL_MAINT_ADDR_H_MASK      0x0000FFFFu
+
+#define AWL_MAINT_STATUS_BUSY_SHIFT   0u
+#define AWL_MAINT_STATUS_BUSY_MASK    0x00000001u
+#define AWL_MAINT_STATUS_DONE_SHIFT   1u
+#define AWL_MAINT_STATUS_DONE_MASK    0x00000002u
+#define AWL_MAINT_STATUS_WR_ERR_SHIFT 2u
+#define AWL_MAINT_STATUS_WR_ERR_MASK  0x00000004u
+
+/* ECC_LOG_H, AXI_ERR_LOG_H and MISROUTE_LOG_H hold line address bits 41:32 */
+#define AWL_LOG_LINE_H_SHIFT       0u
+#define AWL_LOG_LINE_H_MASK        0x000003FFu
+#define AWL_LOG_VALID_SHIFT        31u
+#define AWL_LOG_VALID_MASK         0x80000000u
+#define AWL_ECC_LOG_H_UNCORR_SHIFT 30u
+#define AWL_ECC_LOG_H_UNCORR_MASK  0x40000000u
+#define AWL_AXI_ERR_LOG_H_WRITE_SHIFT 30u
+#define AWL_AXI_ERR_LOG_H_WRITE_MASK  0x40000000u
+
+#define AWL_TAG_PARITY_LOG_SET_SHIFT 0u
+#define AWL_TAG_PARITY_LOG_SET_MASK  0x000007FFu
+#define AWL_TAG_PARITY_LOG_WAY_SHIFT 16u
+#define AWL_TAG_PARITY_LOG_WAY_MASK  0x000F0000u
+
+#define AWL_INJECT_SINGLE_SHIFT    0u
+#define AWL_INJECT_SINGLE_MASK     0x00000001u
+#define AWL_INJECT_DOUBLE_SHIFT    1u
+#define AWL_INJECT_DOUBLE_MASK     0x00000002u
+#define AWL_INJECT_PARITY_SHIFT    2u
+#define AWL_INJECT_PARITY_MASK     0x00000004u
+
+#define AWL_OCC_LINES_SHIFT        0u
+#define AWL_OCC_LINES_MASK         0x0000FFFFu
+
+/* Field access: AWL_GET(CTRL_STASH_MODE, value), AWL_SET(CTRL_STASH_MODE, 2u) */
+#define AWL_GET(field, value) (((uint32_t)(value) & AWL_##field##_MASK) >> AWL_##field##_SHIFT)
+#define AWL_SET(field, value) (((uint32_t)(value) << AWL_##field##_SHIFT) & AWL_##field##_MASK)
+
+#endif
