@@ -579,7 +579,9 @@ Errors
        reads still return POISON. Logged in ``ECC_LOG``, counted in ``ECC_UNCORR_COUNT``,
        ``IRQ_STATUS.ECC_UNCORR`` set.
    * - tag parity error on a way
-     - the way is treated as a miss and invalidated. With good state parity the owner's counter is
+     - the way is treated as a miss and invalidated. The lookup that finds it does nothing else: it
+       drops the lowest way with bad parity in its row write and is returned with ``RET_REPLAY``
+       and ``par_repair`` set, then replays. With good state parity the owner's counter is
        decremented, and a dirty line is counted in ``LOST_DIRTY_COUNT`` and sets
        ``IRQ_STATUS.LOST_DIRTY``. With bad state parity the owner is unknown, and the sticky
        ``STATUS.OCC_INEXACT`` says that the counters may be off. Counted in ``TAG_PARITY_COUNT``,
@@ -713,7 +715,8 @@ Commit record
 -------------
 
 ``o_commit`` (``commit_t``) is valid for one cycle per operation leaving P4. With ``ret = 1`` only
-``reason`` and ``op`` are meaningful. Otherwise:
+``reason`` and ``op`` are meaningful, except for a parity repair (``par_repair``), whose ``set``,
+``way``, ``occ_dec``, ``occ_dec_pid`` and ``evict`` also hold. Otherwise:
 
 .. list-table::
    :header-rows: 1

@@ -63,7 +63,7 @@ module awl_part
   // OCCUPANCY
   // One shared incrementer and decrementer serve all counters, since a commit moves at most
   // one line in and one line out. A gain and a loss in the same partition cancel.
-  assign live       = i_commit.valid && !i_commit.ret;
+  assign live       = i_commit.valid && (!i_commit.ret || i_commit.par_repair);
   assign inc_pid    = i_commit.op.pid;
   assign dec_pid    = i_commit.occ_dec_pid;
   assign same_pid   = (inc_pid == dec_pid);

@@ -1,0 +1,268 @@
+=============================
+Reference model and checker
+=============================
+
+The checker (``awl_checker``, instance ``u_chk`` of the testbench) watches every port of the slice
+and the commit record, and drives a transaction-level reference model (``awl_ref_model``) with
+what it sees. We wrote both from the awl slice interface specification and the register map,
+without reading the RTL. Every expected value comes from the model. Where the slice and the
+specification disagree, the checker reports it against the specification.
+
+The checker runs in every top-level test from the first cycle. It counts errors by check, prints
+the first 20 of each kind with the line, the expected value and the seen value, and prints a
+summary from ``final_check()``.
+
+What the model tracks
+=====================
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Updated from
+     - Used for
+   * - value of every touched line in slice order
+     - write data, applied at the write's commit
+     - read data, write-back data, memory image
+   * - memory image
+     - matched AXI write bursts
+     - ``check_memory()``
+   * - contents of every set and way (line, dirty, owner)
+     - allocations, hits, maintenance and fill errors in the commit record
+     - victims, expected write-backs, tag rows
+   * - occupancy of each partition
+     - ``occ_inc`` and ``occ_dec`` of the commit record
+     - quiescent check, ``OCC`` reads, quota bound
+   * - live partition table, and the entry before the last commit
+     - APB writes to the staging registers and ``PART_COMMIT``
+     - way mask, no-allocate and quota rules
+   * - ``CTRL`` (misroute enable, stash mode) and the maintenance range
+     - APB writes
+     - misroute decisions, stash rules, hints, maintenance matches
+   * - trackers and their readers
+     - ``trk_alloc`` and ``trk_merge``
+     - AR matching, RRESP errors
+   * - write-back entries
+     - ``wb_alloc``, then AW, W and B on the AXI port
+     - exactly-once write-backs
+
+Only APB accesses that complete without ``PSLVERR`` change the model.
+
+A line gets its first value from the memory model (``u_mem.peek_line``) when the model first
+touches it, or from the test through ``u_chk.init_line()``. After a reset the model forgets every
+line and reads them again, because the reset drops dirty data.
+
+A write can commit before its data beats arrive. The model therefore keeps, per line, the work of
+each commit in commit order (writes, read snapshots, write-back snapshots) and advances the queue
+when the data arrives. A read is compared with the line value at its commit, whatever the order of
+responses. A response that comes before the data of an earlier committed write is an error.
+
+Checks
+======
+
+Each check prints its name as given in the first column. The rule column names the section of the
+awl slice interface specification, unless the register map is named.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - What is compared
+     - Rule
+   * - read data
+     - every read response with the model's line value at the read's commit, status OK. ERR with
+       zero data for misrouted and illegal reads and for readers of a fill with an RRESP error.
+       POISON only for lines exposed to an injected double-bit error, and then word 0 is not
+       compared.
+     - Reads, Ordering, Errors
+   * - read after completion
+     - without the commit record: in every byte of a write whose completion came before the read
+       was accepted, the read returns that write's data or the data of a write that may be ordered
+       after it. A write is ordered before the completed one when it completed before that one was
+       accepted, or when it is an older request of the same class.
+     - Writes, Ordering
+   * - ordering
+     - a request commits only when no older request of its class to its line is uncommitted.
+       Responses and completions come after the commit.
+     - Ordering
+   * - commit record
+     - every commit belongs to an accepted request in flight (class, source, tag) and carries its
+       line, partition and operation. At most one commit per request. A returned operation has a
+       reason. Every read commit has an outcome, and every write commit owes a completion.
+     - Commit record
+   * - misroute
+     - misrouted and illegal requests never commit
+     - Errors
+   * - completion
+     - exactly one completion per write, OK when committed, ERR when misrouted or illegal
+     - Writes, Errors
+   * - response, response beats
+     - exactly one response per read, two beats, beat 0 first, valid held between them, the same
+       source, tag and status on both
+     - Reads
+   * - write-back
+     - every ``wb_alloc`` gives exactly one AXI write of ``wb_line`` with the model's data and
+       strobes. Victim and clean: the line value at the commit, every strobe. Write-through: the
+       write's data. Write-around: the write's bytes with its enables as strobes. Every dirty
+       victim and every matching dirty line of a maintenance operation has a write-back entry. No
+       AXI write without an entry, no second entry or burst for a line in flight, no AR and no
+       write commit while an entry for the line awaits its B, forwarding only from a full-line
+       entry before its B, and a B within the progress bound.
+     - Memory port, Where requests meet, Maintenance
+   * - cache contents
+     - hits, evictions and dropped owners agree with the model's view of the set. A line is never
+       valid in two ways, and a cached line is never missed.
+     - Commit record, Where requests meet
+   * - tracker
+     - merges go to an open tracker of the same line, at most four readers. One AR per allocated
+       tracker, with ``ARID`` equal to the tracker number mod 16.
+     - Where requests meet, Memory port
+   * - fill error
+     - exactly one ``OP_FILL_ERR`` for every failed fill that had a way, and none otherwise
+     - Errors
+   * - way mask
+     - every allocation lies inside the live way mask in modes way mask and quota. No allocation
+       for a no-allocate partition (stashes excepted). In mode off a read miss or a full-line core
+       write miss allocates.
+     - Partitions
+   * - quota
+     - in quota mode an allocation that adds a line leaves the partition at most 6 lines over its
+       maximum. No stash allocates at or over the maximum plus that margin.
+     - Table updates and occupancy, Stashes
+   * - stash
+     - no stash allocates while the stash mode is off
+     - Stashes
+   * - hint
+     - every hint matches a committed stash of the same line and core that asked for a hint, was
+       written into the cache and committed in mode LLC plus hint. There is never more than one
+       hint per such stash.
+     - Stashes
+   * - occupancy
+     - at quiescent points, the counters from the commit record equal the valid lines per owner in
+       the tag rows. ``OCC`` reads are compared with the model when no request is in flight and
+       nothing committed for 32 cycles.
+     - Table updates and occupancy
+   * - tag row
+     - each way's parity bits, and its valid bit, tag, dirty bit and owner, against the model
+     - Tag row format
+   * - memory image
+     - after a clean, every line that is not dirty in the cache and not in flight holds its latest
+       value in memory, and the memory holds the model's memory image
+     - Memory port, Maintenance
+   * - credits
+     - the credits a requester holds never exceed the configured count, request ready is high from
+       the first credit on, and every credit is back at quiescent points
+     - Credits
+   * - reset
+     - in reset and during the tag walk every ready and valid output and ``o_axi_bready`` and
+       ``o_axi_rready`` are low, no credit is returned, and nothing starts before ``SETS / 4``
+       cycles after reset
+     - Reset
+   * - axi
+     - fixed burst fields, VALID and payload held until READY on AW, W and AR, the two W beats
+       contiguous, WLAST and RLAST on beat 1, the second R beat always accepted, BREADY high
+     - AXI4 master, Memory port
+   * - partition table
+     - ``PART_LIVE_*`` reads against the model's live table
+     - Register map
+   * - apb
+     - a write with strobes other than ``4'b1111`` gets ``PSLVERR``
+     - Register map
+   * - progress
+     - every request is answered within 20,000 cycles (``+CHK_BOUND=<cycles>``), and none is in
+       flight at a quiescent point
+     - Reads, Writes
+   * - stimulus
+     - the testbench sends requests only with a credit, reuses no tag in flight, and frames write
+       data in two beats after its request
+     - Credits, Writes
+
+Timing windows
+==============
+
+The checker sees the ports and the commit, but not the pipeline stage at which an operation read
+its inputs. It accepts either outcome for a few cycles after a change, as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window
+     - Cycles
+     - Reason
+   * - after a table commit, old or new entry
+     - 8
+     - the entry reaches the snapshot register one or two cycles after the APB access, and an
+       operation commits four cycles after its snapshot
+   * - after a ``CTRL`` write, old or new misroute enable and stash mode
+     - 8
+     - as for the table
+   * - B before a commit that still forwards from the entry
+     - 4
+     - the write-back search is made in P1, three cycles before the commit
+   * - B before a write commit to the same line
+     - 2
+     - the entry is freed at the earliest one cycle after its B, and is searched three cycles
+       before the commit
+   * - quota margin
+     - 6 lines
+     - the bound stated by the specification
+
+Error injection
+===============
+
+The model cannot see which bank or row write an injected error hits, so it is lenient around it:
+
+- Double-bit error (``INJECT[1]``). Every line written into a bank while the injection is armed,
+  plus lines written in the 64 cycles before and lines of open allocating trackers, may return
+  POISON, and word 0 of them is not compared, in responses or in write-backs. The injection is
+  disarmed when a read of ``INJECT`` shows the bit clear, so tests should read it back.
+- Tag parity error (``INJECT[2]``). Lines in ways written while it is armed are not compared any
+  more, and the model's view of those ways follows the commit record.
+- BRESP error. The line's value is unknown from then on, because its data was lost.
+
+A full-line write makes a line exact again.
+
+Use in tests
+============
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task or function
+     - Use
+   * - ``u_chk.check_quiescent()``
+     - when no request is in flight and the slice has been idle for 200 cycles. Reads every tag
+       row through the behavioural RAM model, and checks occupancy, tag rows, credits and
+       write-backs.
+   * - ``u_chk.check_memory()``
+     - after a clean of every line, compares memory with the model
+   * - ``u_chk.final_check()``
+     - at the end of a test. Waits up to 5,000 cycles for requests in flight and prints the
+       summary.
+   * - ``u_chk.errors()``
+     - error count of the checker and the model
+   * - ``u_chk.init_line(line, data)``
+     - sets a line's value in memory and in the model
+
+``+CHK_TRACE=<line in hex>`` prints every commit and queue step of one line. The checker reads
+port values before each rising clock edge, so stimulus must change after the edge.
+
+Not checked
+===========
+
+- Victim choice within the candidates (tiers and RRIP order), beyond the way mask and quota rules.
+- The interrupt output, logs, event counters and register fields other than those named above.
+- When a credit is returned, other than the limits above.
+- Response order between banks.
+
+Status
+======
+
+Both modules pass Verilator 5.052 ``-Wall`` (waivers in the source, each with its reason) and
+slang. We ran them against a behavioural stand-in for the slice that never allocates, with random
+traffic on both request ports and with resets in mid-traffic. Those runs reported no error other
+than the expected missing allocations, and each of three faults put into the stand-in (a corrupted
+write-back byte, a lost write burst, a corrupted response bit) was reported. Three tests of the
+testbench (smoke, random traffic and credit classes) also ran against the stand-in, and only the
+missing allocations were reported. Allocation, eviction, maintenance, hints and error injection
+have therefore not been exercised, and nothing has yet run against the RTL.
