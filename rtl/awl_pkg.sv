@@ -199,6 +199,7 @@ package awl_pkg;
     logic                 llc_written;      // the line is written into the cache
     // events
     logic                 evict;            // a valid line left the cache
+    logic                 par_repair;       // returned op that dropped a way with bad parity
   } commit_t;
 
   // FILL COMMAND FROM THE TRACKERS TO THE DATA BANKS
