@@ -1,0 +1,299 @@
+=====================
+Top-level test plan
+=====================
+
+The top-level testbench drives every port of the slice with bus-functional models and leaves the
+checking of data, ordering, write-backs, way masks and occupancy to the checker, which runs the
+reference model throughout every test. The tests add the checks that need a directed stimulus:
+timing around reset, register values, error reporting, the outcome of one corner case, and the
+performance targets. Everything here is written from the interface specification and the
+register map, and no expected value is taken from the design.
+
+Testbench
+=========
+
+``dv/tb/tb_top.sv`` holds the clock, reset, the slice ``u_dut``, the models and the checker
+``u_chk``. A test is a task in ``dv/tests/<name>.svh``, selected with ``+TEST=<name>`` and run in a
+process of its own. Every test ends in exactly one line, ``TEST <name> PASSED`` or
+``TEST <name> FAILED (<reason>)``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Module
+     - Role
+   * - ``u_core``
+     - ``awl_core_bfm``
+     - core requester: RD and WB credit counters, one queue per class, tags per source, write
+       data in request order and never ahead of its request, random ready on responses and
+       completions, results kept per request
+   * - ``u_stash``
+     - ``awl_stash_bfm``
+     - stash requester with ST credits, hint bit and target core, and a hint receiver with its own
+       backpressure that records every hint
+   * - ``u_mem``
+     - ``awl_axi_mem``
+     - AXI4 memory: sparse line image, latency, ID reordering, beat interleaving, stalls on every
+       channel, RRESP and BRESP errors on chosen lines, protocol checks
+   * - ``u_apb``
+     - ``awl_apb_bfm``
+     - APB4 master, back-to-back transfers, PSLVERR compared with the expected value
+   * - ``u_chk``
+     - ``awl_checker``
+     - reference model and the invariants, fed from every port and the commit record
+
+The memory image starts as a pattern derived from each line address (``init_pattern``). A write is
+applied to the image when its AW and both W beats have arrived. A write answered with an injected
+BRESP error leaves the image unchanged, because the specification says its data is lost. The memory
+checks that every burst is two beats of 32 bytes, INCR, aligned, with the fixed cache and
+protection values, WLAST on the second beat only, no second write to a line whose first has no B
+yet, and no AR to a line whose write has no B yet. Reset of the slice also resets the memory's
+channels, as the specification requires of the AXI interface, and keeps the image.
+
+The testbench itself checks, in every test:
+
+- no ready, valid or credit from the first reset edge until the first credit is returned;
+- credit counters never above ``RD_CREDITS``, ``WB_CREDITS`` or ``ST_CREDITS``;
+- response beats contiguous, beat 0 first, one status per response, and every response or
+  completion matching an outstanding request;
+- payloads held while a valid is stalled, and no APB wait state;
+- a watchdog that fails a test after 5,000 cycles without any handshake or credit.
+
+Configurations
+==============
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - ``SETS``
+     - ``WAYS``
+     - ``TRACKERS``
+     - ``WB_ENTRIES``
+   * - ``full``
+     - 2048
+     - 16
+     - 64
+     - 16
+   * - ``small``
+     - 16
+     - 4
+     - 8
+     - 4
+
+The sizes come from the defines ``AWL_SETS``, ``AWL_WAYS``, ``AWL_TRACKERS`` and
+``AWL_WB_ENTRIES``. Credits keep their defaults. The small configuration fills sets, trackers and
+write-back entries within a few requests, so most directed tests run there. Tests that need 16 ways,
+16 read IDs in flight or the full array run at full size.
+
+Running
+=======
+
+``make test`` runs ``dv/run_tests.sh``. It builds each configuration once in ``build/tb/<config>``
+(Verilator with ``--timing --assert``, ``--x-initial unique --x-assign unique``), runs every line of
+``dv/tests/list.txt`` (test, seed, configuration) with ``+verilator+rand+reset+2`` and the seed,
+then runs every ``dv/unit/*/run.sh``. It prints one line per test and ends with
+``N passed, N failed``. A run without its PASSED line, a crash, a time-out or a failed build counts
+as a failure. A test named in ``dv/tests/known_issues.txt`` is still run and is reported on a line
+of its own without being counted as failed.
+
+Tests
+=====
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Config
+     - Stimulus and checks beyond the checker
+   * - ``smoke_paths``
+     - full, small
+     - read miss (one AR, memory data), read hit (no AR), full-line write hit, full-line write
+       misses filling a set with dirty lines (no AR), one more write whose dirty victim goes out
+       through AW, W and B exactly once with the right data, then every line read back
+   * - ``reset_first_cycle``
+     - full, small
+     - APB reads of ``ID`` and ``STATUS`` from the first cycle after reset, ``INIT_DONE`` clear
+       before ``SETS/4`` cycles and set once credits return, first credit at most 4 cycles after
+       the walk, exactly the configured credits, core and stash requests accepted in the first
+       cycle their credit allows, a maintenance command written during the walk (at full size)
+       held and run
+   * - ``reset_mid_traffic``
+     - small, 2 seeds
+     - three resets under random traffic with backpressure, the last in a maintenance walk; an APB
+       read of ``ID`` in the first cycle after each, a read accepted in the cycle after the first RD
+       credit, ``MAINT_STATUS`` clear, then traffic resumes and the quiescent check passes
+   * - ``random_traffic``
+     - small, 4 seeds
+     - 4,000 reads, full and partial writes and stashes over 4 hot sets and a few spread lines,
+       four partitions (way mask, quota, no-allocate), backpressure on every output channel, AXI
+       reordering, interleaving and jittered latency, way mask, quota and stash mode changed
+       under traffic, then quiescent and memory checks
+   * - ``corner_set_all_held``
+     - full
+     - 16 read misses to one set with R held, then a 17th: exactly 16 ARs until a fill returns
+   * - ``corner_wb_read_race``
+     - small
+     - a write and a read miss to one line, in both orders, 0 to 6 cycles apart, with the line
+       uncached, cached clean, or written by the stash port; the read returns the old or the new
+       data, and a read after the completion returns the new data
+   * - ``corner_read_wb_buffer``
+     - small
+     - reads of a dirty victim and of an invalidated line while their writes sit in the
+       write-back buffer (W held), with 70% response backpressure and a one-cycle B: no AR while
+       the entry holds the line, correct data; a read behind a partial write-around sends no AR
+       before the B
+   * - ``corner_stash_evict``
+     - small
+     - full and partial stashes to a line whose dirty eviction is in flight: no completion until the
+       write-back is done, the evicted data in memory once, one hint for a full-line stash and none
+       for a partial one
+   * - ``corner_mask_shrink``
+     - small
+     - dirty lines of a partition hit and written while its mask shrinks to half and then to one
+       way; resident lines stay in place, and later misses evict at most the one line in the
+       remaining way
+   * - ``corner_same_set_pairs``
+     - full
+     - at distances of 1 to 5 cycles: a write hit then a miss that evicts the written line, two
+       misses (both lines stay resident), a miss then a read of its dirty victim
+   * - ``corner_credit_cycling``
+     - small
+     - 1,500 partial, full and stash writes to lines of one data bank, all WB and ST credits in use,
+       every line compared with the test's own record at the end
+   * - ``corner_last_resource``
+     - small
+     - a miss with a dirty victim right behind the operation that takes the last write-back entry,
+       or the last tracker, with a hit to the same set behind it
+   * - ``corner_fill_interleave``
+     - full
+     - 3,000 streamed misses, first beats of every ready ID before any second beat, R held and
+       released in bursts, at least 16 bursts in flight at once
+   * - ``corner_ecc_poison``
+     - small
+     - double-bit error injected into word 0, a partial write to words 1 to 7, reads return POISON
+       with good words 1 to 7, counters, log and interrupt, eviction writes the line with good words
+       1 to 7, a full write repairs it
+   * - ``review_part_full_wb_full``
+     - small
+     - with every write-back entry held, a partial then a full write to one uncached line in the WB
+       class; the line and memory end with the full write
+   * - ``review_poll_wb_line``
+     - small
+     - readers keep polling a line whose dirty copy waits for its B in the write-back buffer while a
+       write to the line arrives; the write completes while the polling goes on (within 10,000
+       cycles of polling, the length of the test)
+   * - ``review_maint_clean_done``
+     - small
+     - clean of all lines with W held: ``DONE`` stays clear for 200 polls; when ``DONE`` is seen,
+       every cleaned line is already in the memory image
+   * - ``credits_classes``
+     - small
+     - every tracker busy and the RD class exhausted while full-line writes still complete and their
+       victims reach memory; misrouted read, write and stash with the check on (ERR, zero data,
+       count, log, interrupt, nothing in memory) and off (served); reserved opcodes on both ports;
+       all credits back at the end
+   * - ``stash_modes``
+     - small
+     - hit, full-line miss and partial miss in each stash mode with memory writes and hints
+       counted, write-through at the maximum occupancy in mode off, allocation that ignores
+       no-allocate, equal hints merged while the hint channel stalls, 40 hints into a stalled
+       queue (8 dropped and counted, 32 delivered)
+   * - ``axi_errors``
+     - small
+     - RRESP error with three merged readers (ERR, zero data, count, log, interrupt, the line read
+       from memory again afterwards), BRESP error on an invalidate (``WR_ERR``, count, log, the
+       memory keeps its old data)
+   * - ``registers``
+     - small
+     - reset value of every register and partition entry, read-write fields with all-ones,
+       zero and a pattern, staging applied only by the commit, undecoded addresses, writes to
+       read-only registers, partial strobes, a second maintenance command while one runs, the four
+       maintenance kinds under traffic, exact occupancy after invalidates without traffic,
+       single-bit data error, tag parity error on a clean and on a dirty line
+   * - ``perf_read_hits``
+     - full
+     - 4,096 lines warmed, then random read hits with no backpressure for 20,000 cycles after a
+       1,000-cycle warm-up: lines per cycle on the response channel, at least 0.45
+   * - ``perf_stream_miss``
+     - full
+     - streaming read misses, memory at a fixed 100-cycle latency with no stalls, 20,000 cycles
+       after a 2,000-cycle warm-up: lines per cycle on AXI R, at least 0.40
+   * - ``perf_isolation``
+     - full
+     - partition B with ways 0 to 3 and 6,144 lines (384 KiB, 3 per set), partition A with the
+       other 12 ways streaming misses; B's hit rate over 20,000 cycles alone and with A, from the
+       ``HIT_COUNT`` register, which only B can raise because A never reads a line twice; with A it
+       must be at least 95% of B alone
+
+Requirements and review findings
+================================
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Covered by
+   * - testbench with BFMs, AXI memory with latency and reordering, APB master
+     - the models above
+   * - read returns the latest write, write-backs exactly once, way masks, occupancy
+     - the checker in every test, and the quiescent and memory checks at the end of each test
+   * - stash to a line whose eviction is in flight
+     - ``corner_stash_evict``
+   * - way-mask shrink with dirty lines in removed ways being hit
+     - ``corner_mask_shrink``
+   * - a set whose 16 ways are all held by trackers
+     - ``corner_set_all_held``
+   * - core write-back racing a read miss
+     - ``corner_wb_read_race``
+   * - AXI read while a write to the line sits in the write-back buffer (DR-4)
+     - ``corner_read_wb_buffer``
+   * - DR-1, credits cycling against a busy bank
+     - ``corner_credit_cycling``
+   * - DR-2, same-set pairs
+     - ``corner_same_set_pairs``
+   * - DR-3, last write-back entry or tracker taken ahead of a dirty miss
+     - ``corner_last_resource``
+   * - DR-5, interleaved first beats of 16 IDs
+     - ``corner_fill_interleave``
+   * - DR-6, double-bit error then a merge
+     - ``corner_ecc_poison``
+   * - DR-7, DR-8, DR-9
+     - not visible at the ports; the tag pipeline unit test and the synthesis and layout runs
+   * - reset under traffic and an access in the first cycle after reset
+     - ``reset_mid_traffic``, ``reset_first_cycle``
+   * - performance targets
+     - ``perf_read_hits``, ``perf_stream_miss``, ``perf_isolation``
+
+Cover points
+============
+
+Each of these is reached on purpose by the test named, and the test fails if the condition it
+depends on is not seen (for example, fewer ARs than ways, a credit counter not at zero, or fewer
+than 16 bursts in flight):
+
+- every way of a set held by trackers (``corner_set_all_held``);
+- every tracker busy and the RD class out of credits (``credits_classes``);
+- every write-back entry busy (``review_part_full_wb_full``, ``corner_last_resource``);
+- forward from the write-back buffer with its B outstanding, and a read waiting for a B
+  (``corner_read_wb_buffer``, ``review_poll_wb_line``);
+- first beats of 16 read IDs ahead of their second beats (``corner_fill_interleave``);
+- hint queue full and equal hints merged (``stash_modes``);
+- each stash mode with a hit, a full-line miss and a partial miss (``stash_modes``);
+- RRESP error with merged readers and BRESP error (``axi_errors``);
+- single-bit, double-bit and tag parity errors (``registers``, ``corner_ecc_poison``);
+- maintenance of all four kinds under traffic, during the walk, and cut by a reset
+  (``registers``, ``reset_first_cycle``, ``reset_mid_traffic``);
+- misroute with the check on and off, reserved opcodes on both ports (``credits_classes``).
+
+Line and branch coverage of the RTL is collected by the coverage target once every unit runs at the
+top level.
+
+Status
+======
+
+The testbench was built with Verilator 5.052 and linted with ``-Wall`` against a stand-in of the
+slice with the same ports, because the tag pipeline and tracker units were not yet in the tree.
+Every test ran to its result line on that stand-in, which makes no claim about the slice. No test
+has yet run against the RTL.

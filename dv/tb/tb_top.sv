@@ -1,0 +1,1259 @@
+// Top-level testbench of the cache slice.
+`ifndef AWL_SETS
+`define AWL_SETS 2048
+`endif
+`ifndef AWL_WAYS
+`define AWL_WAYS 16
+`endif
+`ifndef AWL_TRACKERS
+`define AWL_TRACKERS 64
+`endif
+`ifndef AWL_WB_ENTRIES
+`define AWL_WB_ENTRIES 16
+`endif
+
+module tb_top;
+  import awl_pkg::*;
+
+  localparam int SETS = `AWL_SETS;
+  localparam int WAYS = `AWL_WAYS;
+  localparam int TRACKERS = `AWL_TRACKERS;
+  localparam int WB_ENTRIES = `AWL_WB_ENTRIES;
+  localparam int RD_CREDITS = 16;
+  localparam int WB_CREDITS = 8;
+  localparam int ST_CREDITS = 8;
+  localparam int SET_W = $clog2(SETS);
+  localparam logic [SLICE_ID_W-1:0] SLICE_ID = 5'd9;
+  localparam logic [LINE_W-1:0] LAST_LINE = '1;
+
+  // REGISTER OFFSETS
+  localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] REG_CTRL = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] REG_ARB_WEIGHT = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] REG_STATUS = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] REG_PART_SEL = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] REG_PART_MASK = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] REG_PART_MIN = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] REG_PART_MAX = 12'h02C;
+  localparam logic [APB_ADDR_W-1:0] REG_PART_CFG = 12'h030;
+  localparam logic [APB_ADDR_W-1:0] REG_PART_COMMIT = 12'h034;
+  localparam logic [APB_ADDR_W-1:0] REG_MAINT_CMD = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] REG_MAINT_LO_L = 12'h044;
+  localparam logic [APB_ADDR_W-1:0] REG_MAINT_LO_H = 12'h048;
+  localparam logic [APB_ADDR_W-1:0] REG_MAINT_HI_L = 12'h04C;
+  localparam logic [APB_ADDR_W-1:0] REG_MAINT_HI_H = 12'h050;
+  localparam logic [APB_ADDR_W-1:0] REG_MAINT_STATUS = 12'h054;
+  localparam logic [APB_ADDR_W-1:0] REG_ECC_CORR_COUNT = 12'h060;
+  localparam logic [APB_ADDR_W-1:0] REG_ECC_UNCORR_COUNT = 12'h064;
+  localparam logic [APB_ADDR_W-1:0] REG_TAG_PARITY_COUNT = 12'h068;
+  localparam logic [APB_ADDR_W-1:0] REG_AXI_RD_ERR_COUNT = 12'h06C;
+  localparam logic [APB_ADDR_W-1:0] REG_AXI_WR_ERR_COUNT = 12'h070;
+  localparam logic [APB_ADDR_W-1:0] REG_MISROUTE_COUNT = 12'h074;
+  localparam logic [APB_ADDR_W-1:0] REG_HINT_DROP_COUNT = 12'h078;
+  localparam logic [APB_ADDR_W-1:0] REG_LOST_DIRTY_COUNT = 12'h07C;
+  localparam logic [APB_ADDR_W-1:0] REG_ECC_LOG_L = 12'h080;
+  localparam logic [APB_ADDR_W-1:0] REG_ECC_LOG_H = 12'h084;
+  localparam logic [APB_ADDR_W-1:0] REG_TAG_PARITY_LOG = 12'h088;
+  localparam logic [APB_ADDR_W-1:0] REG_AXI_ERR_LOG_L = 12'h090;
+  localparam logic [APB_ADDR_W-1:0] REG_AXI_ERR_LOG_H = 12'h094;
+  localparam logic [APB_ADDR_W-1:0] REG_MISROUTE_LOG_L = 12'h098;
+  localparam logic [APB_ADDR_W-1:0] REG_MISROUTE_LOG_H = 12'h09C;
+  localparam logic [APB_ADDR_W-1:0] REG_INJECT = 12'h0A0;
+  localparam logic [APB_ADDR_W-1:0] REG_HIT_COUNT = 12'h0C0;
+  localparam logic [APB_ADDR_W-1:0] REG_MISS_COUNT = 12'h0C4;
+  localparam logic [APB_ADDR_W-1:0] REG_EVICT_COUNT = 12'h0C8;
+  localparam logic [APB_ADDR_W-1:0] REG_WB_COUNT = 12'h0CC;
+  localparam logic [APB_ADDR_W-1:0] REG_OCC_BASE = 12'h200;
+  localparam logic [APB_ADDR_W-1:0] REG_LIVE_BASE = 12'h400;
+
+  // IRQ_STATUS BITS
+  localparam int IRQ_MAINT_DONE = 0;
+  localparam int IRQ_ECC_CORR = 1;
+  localparam int IRQ_ECC_UNCORR = 2;
+  localparam int IRQ_TAG_PARITY = 3;
+  localparam int IRQ_AXI_RD = 4;
+  localparam int IRQ_AXI_WR = 5;
+  localparam int IRQ_MISROUTE = 6;
+  localparam int IRQ_HINT_DROP = 7;
+  localparam int IRQ_LOST_DIRTY = 8;
+
+  // NETS
+  logic clk;
+  logic rst_n;
+  logic [SLICE_ID_W-1:0] slice_id;
+  logic creq_valid;
+  logic creq_ready;
+  logic [ADDR_W-1:0] creq_addr;
+  logic [1:0] creq_opcode;
+  logic [PID_W-1:0] creq_pid;
+  logic [SRC_W-1:0] creq_src;
+  logic [RTAG_W-1:0] creq_tag;
+  logic cwd_valid;
+  logic cwd_ready;
+  logic [BEAT_W-1:0] cwd_data;
+  logic [BEAT_BYTES-1:0] cwd_be;
+  logic cwd_last;
+  logic crsp_valid;
+  logic crsp_ready;
+  logic [BEAT_W-1:0] crsp_data;
+  logic [SRC_W-1:0] crsp_src;
+  logic [RTAG_W-1:0] crsp_tag;
+  logic [1:0] crsp_status;
+  logic crsp_last;
+  logic ccmp_valid;
+  logic ccmp_ready;
+  logic [SRC_W-1:0] ccmp_src;
+  logic [RTAG_W-1:0] ccmp_tag;
+  logic [1:0] ccmp_status;
+  logic crd_rd;
+  logic crd_wb;
+  logic crd_st;
+  logic sreq_valid;
+  logic sreq_ready;
+  logic [ADDR_W-1:0] sreq_addr;
+  logic [1:0] sreq_opcode;
+  logic [PID_W-1:0] sreq_pid;
+  logic [SRC_W-1:0] sreq_src;
+  logic [RTAG_W-1:0] sreq_tag;
+  logic sreq_hint;
+  logic [CORE_W-1:0] sreq_core;
+  logic swd_valid;
+  logic swd_ready;
+  logic [BEAT_W-1:0] swd_data;
+  logic [BEAT_BYTES-1:0] swd_be;
+  logic swd_last;
+  logic scmp_valid;
+  logic scmp_ready;
+  logic [SRC_W-1:0] scmp_src;
+  logic [RTAG_W-1:0] scmp_tag;
+  logic [1:0] scmp_status;
+  logic hint_valid;
+  logic hint_ready;
+  logic [CORE_W-1:0] hint_core;
+  logic [LINE_W-1:0] hint_line;
+  logic [AXI_ID_W-1:0] axi_awid;
+  logic [ADDR_W-1:0] axi_awaddr;
+  logic [AXI_LEN_W-1:0] axi_awlen;
+  logic [2:0] axi_awsize;
+  logic [1:0] axi_awburst;
+  logic axi_awlock;
+  logic [3:0] axi_awcache;
+  logic [2:0] axi_awprot;
+  logic [3:0] axi_awqos;
+  logic axi_awvalid;
+  logic axi_awready;
+  logic [BEAT_W-1:0] axi_wdata;
+  logic [BEAT_BYTES-1:0] axi_wstrb;
+  logic axi_wlast;
+  logic axi_wvalid;
+  logic axi_wready;
+  logic [AXI_ID_W-1:0] axi_bid;
+  logic [1:0] axi_bresp;
+  logic axi_bvalid;
+  logic axi_bready;
+  logic [AXI_ID_W-1:0] axi_arid;
+  logic [ADDR_W-1:0] axi_araddr;
+  logic [AXI_LEN_W-1:0] axi_arlen;
+  logic [2:0] axi_arsize;
+  logic [1:0] axi_arburst;
+  logic axi_arlock;
+  logic [3:0] axi_arcache;
+  logic [2:0] axi_arprot;
+  logic [3:0] axi_arqos;
+  logic axi_arvalid;
+  logic axi_arready;
+  logic [AXI_ID_W-1:0] axi_rid;
+  logic [BEAT_W-1:0] axi_rdata;
+  logic [1:0] axi_rresp;
+  logic axi_rlast;
+  logic axi_rvalid;
+  logic axi_rready;
+  logic apb_psel;
+  logic apb_penable;
+  logic apb_pwrite;
+  logic [APB_ADDR_W-1:0] apb_paddr;
+  logic [APB_DATA_W-1:0] apb_pwdata;
+  logic [3:0] apb_pstrb;
+  logic [2:0] apb_pprot;
+  logic [APB_DATA_W-1:0] apb_prdata;
+  logic apb_pready;
+  logic apb_pslverr;
+  logic irq;
+  commit_t commit;
+
+  // CLOCK AND CYCLE COUNT
+
+  // The count moves on the falling edge, so every process woken by a rising edge reads the same
+  // value.
+  longint unsigned cycle;
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial begin
+    cycle = 0;
+    forever begin
+      @(negedge clk);
+      cycle++;
+    end
+  end
+
+  // DUT
+  awl_top #(
+      .SETS(SETS),
+      .WAYS(WAYS),
+      .TRACKERS(TRACKERS),
+      .WB_ENTRIES(WB_ENTRIES),
+      .RD_CREDITS(RD_CREDITS),
+      .WB_CREDITS(WB_CREDITS),
+      .ST_CREDITS(ST_CREDITS)
+  ) u_dut (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_slice_id(slice_id),
+      .i_creq_valid(creq_valid),
+      .o_creq_ready(creq_ready),
+      .i_creq_addr(creq_addr),
+      .i_creq_opcode(creq_opcode),
+      .i_creq_pid(creq_pid),
+      .i_creq_src(creq_src),
+      .i_creq_tag(creq_tag),
+      .i_cwd_valid(cwd_valid),
+      .o_cwd_ready(cwd_ready),
+      .i_cwd_data(cwd_data),
+      .i_cwd_be(cwd_be),
+      .i_cwd_last(cwd_last),
+      .o_crsp_valid(crsp_valid),
+      .i_crsp_ready(crsp_ready),
+      .o_crsp_data(crsp_data),
+      .o_crsp_src(crsp_src),
+      .o_crsp_tag(crsp_tag),
+      .o_crsp_status(crsp_status),
+      .o_crsp_last(crsp_last),
+      .o_ccmp_valid(ccmp_valid),
+      .i_ccmp_ready(ccmp_ready),
+      .o_ccmp_src(ccmp_src),
+      .o_ccmp_tag(ccmp_tag),
+      .o_ccmp_status(ccmp_status),
+      .o_crd_rd(crd_rd),
+      .o_crd_wb(crd_wb),
+      .o_crd_st(crd_st),
+      .i_sreq_valid(sreq_valid),
+      .o_sreq_ready(sreq_ready),
+      .i_sreq_addr(sreq_addr),
+      .i_sreq_opcode(sreq_opcode),
+      .i_sreq_pid(sreq_pid),
+      .i_sreq_src(sreq_src),
+      .i_sreq_tag(sreq_tag),
+      .i_sreq_hint(sreq_hint),
+      .i_sreq_core(sreq_core),
+      .i_swd_valid(swd_valid),
+      .o_swd_ready(swd_ready),
+      .i_swd_data(swd_data),
+      .i_swd_be(swd_be),
+      .i_swd_last(swd_last),
+      .o_scmp_valid(scmp_valid),
+      .i_scmp_ready(scmp_ready),
+      .o_scmp_src(scmp_src),
+      .o_scmp_tag(scmp_tag),
+      .o_scmp_status(scmp_status),
+      .o_hint_valid(hint_valid),
+      .i_hint_ready(hint_ready),
+      .o_hint_core(hint_core),
+      .o_hint_line(hint_line),
+      .o_axi_awid(axi_awid),
+      .o_axi_awaddr(axi_awaddr),
+      .o_axi_awlen(axi_awlen),
+      .o_axi_awsize(axi_awsize),
+      .o_axi_awburst(axi_awburst),
+      .o_axi_awlock(axi_awlock),
+      .o_axi_awcache(axi_awcache),
+      .o_axi_awprot(axi_awprot),
+      .o_axi_awqos(axi_awqos),
+      .o_axi_awvalid(axi_awvalid),
+      .i_axi_awready(axi_awready),
+      .o_axi_wdata(axi_wdata),
+      .o_axi_wstrb(axi_wstrb),
+      .o_axi_wlast(axi_wlast),
+      .o_axi_wvalid(axi_wvalid),
+      .i_axi_wready(axi_wready),
+      .i_axi_bid(axi_bid),
+      .i_axi_bresp(axi_bresp),
+      .i_axi_bvalid(axi_bvalid),
+      .o_axi_bready(axi_bready),
+      .o_axi_arid(axi_arid),
+      .o_axi_araddr(axi_araddr),
+      .o_axi_arlen(axi_arlen),
+      .o_axi_arsize(axi_arsize),
+      .o_axi_arburst(axi_arburst),
+      .o_axi_arlock(axi_arlock),
+      .o_axi_arcache(axi_arcache),
+      .o_axi_arprot(axi_arprot),
+      .o_axi_arqos(axi_arqos),
+      .o_axi_arvalid(axi_arvalid),
+      .i_axi_arready(axi_arready),
+      .i_axi_rid(axi_rid),
+      .i_axi_rdata(axi_rdata),
+      .i_axi_rresp(axi_rresp),
+      .i_axi_rlast(axi_rlast),
+      .i_axi_rvalid(axi_rvalid),
+      .o_axi_rready(axi_rready),
+      .i_apb_psel(apb_psel),
+      .i_apb_penable(apb_penable),
+      .i_apb_pwrite(apb_pwrite),
+      .i_apb_paddr(apb_paddr),
+      .i_apb_pwdata(apb_pwdata),
+      .i_apb_pstrb(apb_pstrb),
+      .i_apb_pprot(apb_pprot),
+      .o_apb_prdata(apb_prdata),
+      .o_apb_pready(apb_pready),
+      .o_apb_pslverr(apb_pslverr),
+      .o_irq(irq)
+  );
+
+  assign commit = u_dut.commit;
+
+  // BUS-FUNCTIONAL MODELS
+  awl_core_bfm #(
+      .RD_CREDITS(RD_CREDITS),
+      .WB_CREDITS(WB_CREDITS)
+  ) u_core (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .o_creq_valid(creq_valid),
+      .i_creq_ready(creq_ready),
+      .o_creq_addr(creq_addr),
+      .o_creq_opcode(creq_opcode),
+      .o_creq_pid(creq_pid),
+      .o_creq_src(creq_src),
+      .o_creq_tag(creq_tag),
+      .o_cwd_valid(cwd_valid),
+      .i_cwd_ready(cwd_ready),
+      .o_cwd_data(cwd_data),
+      .o_cwd_be(cwd_be),
+      .o_cwd_last(cwd_last),
+      .i_crsp_valid(crsp_valid),
+      .o_crsp_ready(crsp_ready),
+      .i_crsp_data(crsp_data),
+      .i_crsp_src(crsp_src),
+      .i_crsp_tag(crsp_tag),
+      .i_crsp_status(crsp_status),
+      .i_crsp_last(crsp_last),
+      .i_ccmp_valid(ccmp_valid),
+      .o_ccmp_ready(ccmp_ready),
+      .i_ccmp_src(ccmp_src),
+      .i_ccmp_tag(ccmp_tag),
+      .i_ccmp_status(ccmp_status),
+      .i_crd_rd(crd_rd),
+      .i_crd_wb(crd_wb)
+  );
+
+  awl_stash_bfm #(
+      .ST_CREDITS(ST_CREDITS)
+  ) u_stash (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .o_sreq_valid(sreq_valid),
+      .i_sreq_ready(sreq_ready),
+      .o_sreq_addr(sreq_addr),
+      .o_sreq_opcode(sreq_opcode),
+      .o_sreq_pid(sreq_pid),
+      .o_sreq_src(sreq_src),
+      .o_sreq_tag(sreq_tag),
+      .o_sreq_hint(sreq_hint),
+      .o_sreq_core(sreq_core),
+      .o_swd_valid(swd_valid),
+      .i_swd_ready(swd_ready),
+      .o_swd_data(swd_data),
+      .o_swd_be(swd_be),
+      .o_swd_last(swd_last),
+      .i_scmp_valid(scmp_valid),
+      .o_scmp_ready(scmp_ready),
+      .i_scmp_src(scmp_src),
+      .i_scmp_tag(scmp_tag),
+      .i_scmp_status(scmp_status),
+      .i_hint_valid(hint_valid),
+      .o_hint_ready(hint_ready),
+      .i_hint_core(hint_core),
+      .i_hint_line(hint_line),
+      .i_crd_st(crd_st)
+  );
+
+  awl_axi_mem u_mem (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_axi_awid(axi_awid),
+      .i_axi_awaddr(axi_awaddr),
+      .i_axi_awlen(axi_awlen),
+      .i_axi_awsize(axi_awsize),
+      .i_axi_awburst(axi_awburst),
+      .i_axi_awlock(axi_awlock),
+      .i_axi_awcache(axi_awcache),
+      .i_axi_awprot(axi_awprot),
+      .i_axi_awqos(axi_awqos),
+      .i_axi_awvalid(axi_awvalid),
+      .o_axi_awready(axi_awready),
+      .i_axi_wdata(axi_wdata),
+      .i_axi_wstrb(axi_wstrb),
+      .i_axi_wlast(axi_wlast),
+      .i_axi_wvalid(axi_wvalid),
+      .o_axi_wready(axi_wready),
+      .o_axi_bid(axi_bid),
+      .o_axi_bresp(axi_bresp),
+      .o_axi_bvalid(axi_bvalid),
+      .i_axi_bready(axi_bready),
+      .i_axi_arid(axi_arid),
+      .i_axi_araddr(axi_araddr),
+      .i_axi_arlen(axi_arlen),
+      .i_axi_arsize(axi_arsize),
+      .i_axi_arburst(axi_arburst),
+      .i_axi_arlock(axi_arlock),
+      .i_axi_arcache(axi_arcache),
+      .i_axi_arprot(axi_arprot),
+      .i_axi_arqos(axi_arqos),
+      .i_axi_arvalid(axi_arvalid),
+      .o_axi_arready(axi_arready),
+      .o_axi_rid(axi_rid),
+      .o_axi_rdata(axi_rdata),
+      .o_axi_rresp(axi_rresp),
+      .o_axi_rlast(axi_rlast),
+      .o_axi_rvalid(axi_rvalid),
+      .i_axi_rready(axi_rready)
+  );
+
+  awl_apb_bfm u_apb (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .o_psel(apb_psel),
+      .o_penable(apb_penable),
+      .o_pwrite(apb_pwrite),
+      .o_paddr(apb_paddr),
+      .o_pwdata(apb_pwdata),
+      .o_pstrb(apb_pstrb),
+      .o_pprot(apb_pprot),
+      .i_prdata(apb_prdata),
+      .i_pready(apb_pready),
+      .i_pslverr(apb_pslverr)
+  );
+
+  // CHECKER
+  awl_checker #(
+      .SETS(SETS),
+      .WAYS(WAYS),
+      .TRACKERS(TRACKERS),
+      .WB_ENTRIES(WB_ENTRIES)
+  ) u_chk (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_slice_id(slice_id),
+      .i_creq_valid(creq_valid),
+      .o_creq_ready(creq_ready),
+      .i_creq_addr(creq_addr),
+      .i_creq_opcode(creq_opcode),
+      .i_creq_pid(creq_pid),
+      .i_creq_src(creq_src),
+      .i_creq_tag(creq_tag),
+      .i_cwd_valid(cwd_valid),
+      .o_cwd_ready(cwd_ready),
+      .i_cwd_data(cwd_data),
+      .i_cwd_be(cwd_be),
+      .i_cwd_last(cwd_last),
+      .o_crsp_valid(crsp_valid),
+      .i_crsp_ready(crsp_ready),
+      .o_crsp_data(crsp_data),
+      .o_crsp_src(crsp_src),
+      .o_crsp_tag(crsp_tag),
+      .o_crsp_status(crsp_status),
+      .o_crsp_last(crsp_last),
+      .o_ccmp_valid(ccmp_valid),
+      .i_ccmp_ready(ccmp_ready),
+      .o_ccmp_src(ccmp_src),
+      .o_ccmp_tag(ccmp_tag),
+      .o_ccmp_status(ccmp_status),
+      .o_crd_rd(crd_rd),
+      .o_crd_wb(crd_wb),
+      .o_crd_st(crd_st),
+      .i_sreq_valid(sreq_valid),
+      .o_sreq_ready(sreq_ready),
+      .i_sreq_addr(sreq_addr),
+      .i_sreq_opcode(sreq_opcode),
+      .i_sreq_pid(sreq_pid),
+      .i_sreq_src(sreq_src),
+      .i_sreq_tag(sreq_tag),
+      .i_sreq_hint(sreq_hint),
+      .i_sreq_core(sreq_core),
+      .i_swd_valid(swd_valid),
+      .o_swd_ready(swd_ready),
+      .i_swd_data(swd_data),
+      .i_swd_be(swd_be),
+      .i_swd_last(swd_last),
+      .o_scmp_valid(scmp_valid),
+      .i_scmp_ready(scmp_ready),
+      .o_scmp_src(scmp_src),
+      .o_scmp_tag(scmp_tag),
+      .o_scmp_status(scmp_status),
+      .o_hint_valid(hint_valid),
+      .i_hint_ready(hint_ready),
+      .o_hint_core(hint_core),
+      .o_hint_line(hint_line),
+      .o_axi_awid(axi_awid),
+      .o_axi_awaddr(axi_awaddr),
+      .o_axi_awlen(axi_awlen),
+      .o_axi_awsize(axi_awsize),
+      .o_axi_awburst(axi_awburst),
+      .o_axi_awlock(axi_awlock),
+      .o_axi_awcache(axi_awcache),
+      .o_axi_awprot(axi_awprot),
+      .o_axi_awqos(axi_awqos),
+      .o_axi_awvalid(axi_awvalid),
+      .i_axi_awready(axi_awready),
+      .o_axi_wdata(axi_wdata),
+      .o_axi_wstrb(axi_wstrb),
+      .o_axi_wlast(axi_wlast),
+      .o_axi_wvalid(axi_wvalid),
+      .i_axi_wready(axi_wready),
+      .i_axi_bid(axi_bid),
+      .i_axi_bresp(axi_bresp),
+      .i_axi_bvalid(axi_bvalid),
+      .o_axi_bready(axi_bready),
+      .o_axi_arid(axi_arid),
+      .o_axi_araddr(axi_araddr),
+      .o_axi_arlen(axi_arlen),
+      .o_axi_arsize(axi_arsize),
+      .o_axi_arburst(axi_arburst),
+      .o_axi_arlock(axi_arlock),
+      .o_axi_arcache(axi_arcache),
+      .o_axi_arprot(axi_arprot),
+      .o_axi_arqos(axi_arqos),
+      .o_axi_arvalid(axi_arvalid),
+      .i_axi_arready(axi_arready),
+      .i_axi_rid(axi_rid),
+      .i_axi_rdata(axi_rdata),
+      .i_axi_rresp(axi_rresp),
+      .i_axi_rlast(axi_rlast),
+      .i_axi_rvalid(axi_rvalid),
+      .o_axi_rready(axi_rready),
+      .i_apb_psel(apb_psel),
+      .i_apb_penable(apb_penable),
+      .i_apb_pwrite(apb_pwrite),
+      .i_apb_paddr(apb_paddr),
+      .i_apb_pwdata(apb_pwdata),
+      .i_apb_pstrb(apb_pstrb),
+      .i_apb_pprot(apb_pprot),
+      .o_apb_prdata(apb_prdata),
+      .o_apb_pready(apb_pready),
+      .o_apb_pslverr(apb_pslverr),
+      .o_irq(irq),
+      .i_commit(commit)
+  );
+
+  // TEST STATE
+  string test_name = "";
+  int unsigned seed = 1;
+  bit finished = 1'b0;
+  bit test_go = 1'b0;
+  int unsigned tb_errors = 0;
+  string tb_first_error = "";
+  int unsigned watchdog_limit = 5000;  // cycles without any handshake
+  longint unsigned max_cycles = 3_000_000;
+  int unsigned error_limit = 20;
+  int unsigned stall_cycles = 0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  int unsigned last_id;  // id of a request whose answer is not followed
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic void tb_error(input string msg);
+    tb_errors++;
+    if (tb_errors == 1) tb_first_error = msg;
+    $display("ERROR tb cycle %0d: %s", cycle, msg);
+  endfunction
+
+  function automatic void tb_check(input bit ok, input string msg);
+    if (!ok) tb_error(msg);
+  endfunction
+
+  function automatic int unsigned total_errors();
+    return tb_errors + u_core.error_count + u_stash.error_count + u_mem.error_count +
+        u_apb.error_count + int'(u_chk.errors());
+  endfunction
+
+  function automatic string first_error();
+    if (tb_errors > 0) return tb_first_error;
+    if (u_core.error_count > 0) return u_core.first_error;
+    if (u_stash.error_count > 0) return u_stash.first_error;
+    if (u_mem.error_count > 0) return u_mem.first_error;
+    if (u_apb.error_count > 0) return u_apb.first_error;
+    return "checker, see log";
+  endfunction
+
+  // Prints the one result line. A reason means the test was stopped before its end.
+  task automatic end_test(input string reason = "");
+    int unsigned errors;
+    if (finished) return;
+    if (reason == "") u_chk.final_check();
+    finished = 1'b1;
+    errors   = total_errors();
+    if (reason != "") $display("TEST %s FAILED (%s)", test_name, reason);
+    else if (errors > 0)
+      $display("TEST %s FAILED (%0d errors, first: %s)", test_name, errors, first_error());
+    else $display("TEST %s PASSED", test_name);
+    $finish;
+  endtask
+
+  // PROGRESS WATCHDOG
+  logic progress;
+  assign progress = (creq_valid && creq_ready) || (cwd_valid && cwd_ready) ||
+      (crsp_valid && crsp_ready) || (ccmp_valid && ccmp_ready) || (sreq_valid && sreq_ready) ||
+      (swd_valid && swd_ready) || (scmp_valid && scmp_ready) || (hint_valid && hint_ready) ||
+      crd_rd || crd_wb || crd_st || (axi_awvalid && axi_awready) || (axi_wvalid && axi_wready) ||
+      (axi_bvalid && axi_bready) || (axi_arvalid && axi_arready) || (axi_rvalid && axi_rready) ||
+      (apb_psel && apb_penable && apb_pready) || !rst_n;
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      stall_cycles = progress ? 0 : stall_cycles + 1;
+      if (!finished && stall_cycles >= watchdog_limit)
+        end_test($sformatf("no handshake for %0d cycles", watchdog_limit));
+      if (!finished && cycle >= max_cycles) end_test($sformatf("cycle limit %0d", max_cycles));
+      if (!finished && total_errors() > error_limit)
+        end_test($sformatf("more than %0d errors, first: %s", error_limit, first_error()));
+    end
+  end
+
+  // PORTS AROUND RESET
+
+  // From reset until the first credit returns, no ready and no valid may be high, and the cycles
+  // of the first credit and the first accepted request are kept for the reset tests.
+  bit reset_quiet = 1'b0;
+  longint unsigned release_cycle = 0;
+  longint unsigned first_crd_rd_cycle = 0;
+  longint unsigned first_crd_st_cycle = 0;
+  longint unsigned first_creq_cycle = 0;
+  longint unsigned first_sreq_cycle = 0;
+  int unsigned credit_pulses[3];
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (rst_n && (crd_rd || crd_wb || crd_st)) reset_quiet = 1'b0;
+      if (reset_quiet && (creq_ready || cwd_ready || sreq_ready || swd_ready || crsp_valid ||
+                          ccmp_valid || scmp_valid || hint_valid || axi_arvalid || axi_awvalid ||
+                          axi_wvalid || axi_bready || axi_rready))
+        tb_error("a ready or valid is high during reset or the initialization walk");
+      if (!rst_n) begin
+        reset_quiet = 1'b1;
+        first_crd_rd_cycle = 0;
+        first_crd_st_cycle = 0;
+        first_creq_cycle = 0;
+        first_sreq_cycle = 0;
+        credit_pulses = '{0, 0, 0};
+      end else begin
+        if (crd_rd && first_crd_rd_cycle == 0) first_crd_rd_cycle = cycle;
+        if (crd_st && first_crd_st_cycle == 0) first_crd_st_cycle = cycle;
+        if (creq_valid && creq_ready && first_creq_cycle == 0) first_creq_cycle = cycle;
+        if (sreq_valid && sreq_ready && first_sreq_cycle == 0) first_sreq_cycle = cycle;
+        if (crd_rd) credit_pulses[0]++;
+        if (crd_wb) credit_pulses[1]++;
+        if (crd_st) credit_pulses[2]++;
+      end
+    end
+  end
+
+  // Holds reset for the given number of cycles. Returns at the edge after which the slice is out of
+  // reset, so an access started by the caller falls in the first cycle after reset.
+  task automatic reset_dut(input int unsigned cycles = 8);
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+    release_cycle = cycle;
+  endtask
+
+  // Waits for the initial credits of every class after a reset.
+  task automatic wait_ready();
+    longint unsigned limit;
+    limit = cycle + longint'(SETS) / 4 + 1000;
+    while ((credit_pulses[0] < RD_CREDITS || credit_pulses[1] < WB_CREDITS ||
+            credit_pulses[2] < ST_CREDITS) && cycle < limit)
+      @(posedge clk);
+    if (cycle >= limit) end_test("initial credits not returned after reset");
+  endtask
+
+  task automatic wait_cycles(input int unsigned n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // ADDRESSES AND DATA
+
+  // Functions without side effects are kept out of line. Verilator inlines every other task call,
+  // and the test bodies would otherwise grow past what the C++ compiler handles quickly.
+
+  // The low five tag bits are chosen so that the line hashes to this slice.
+  function automatic logic [LINE_W-1:0] line_at(input int unsigned set, input int unsigned index);
+    /* verilator no_inline_task */
+    logic [LINE_W-1:0] line;
+    logic [SLICE_ID_W-1:0] fix;
+    line = (LINE_W'(index) << (SET_W + SLICE_ID_W)) | LINE_W'(set % SETS);
+    fix  = slice_of(line) ^ SLICE_ID;
+    for (int k = 0; k < SLICE_ID_W; k++) begin
+      if (fix[k]) line[SET_W+(k-SET_W%SLICE_ID_W+SLICE_ID_W)%SLICE_ID_W] ^= 1'b1;
+    end
+    return line;
+  endfunction
+
+  function automatic logic [LINE_W-1:0] foreign_line(input int unsigned set,
+                                                     input int unsigned index);
+    /* verilator no_inline_task */
+    logic [LINE_W-1:0] line;
+    line = line_at(set, index);
+    line[SET_W+(SLICE_ID_W-SET_W%SLICE_ID_W)%SLICE_ID_W] ^= 1'b1;
+    return line;
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] addr_of(input logic [LINE_W-1:0] line);
+    /* verilator no_inline_task */
+    return {line, {OFFSET_W{1'b0}}};
+  endfunction
+
+  function automatic int unsigned set_of(input logic [LINE_W-1:0] line);
+    return int'(line % LINE_W'(SETS));
+  endfunction
+
+  function automatic logic [LINE_BITS-1:0] random_line();
+    /* verilator no_inline_task */
+    logic [LINE_BITS-1:0] data;
+    for (int i = 0; i < LINE_BITS / 32; i++) data[i*32+:32] = $urandom();
+    return data;
+  endfunction
+
+  function automatic logic [LINE_BYTES-1:0] random_be();
+    /* verilator no_inline_task */
+    return {$urandom(), $urandom()};
+  endfunction
+
+  function automatic logic [LINE_BITS-1:0] merge_bytes(input logic [LINE_BITS-1:0] old,
+                                                       input logic [LINE_BITS-1:0] data,
+                                                       input logic [LINE_BYTES-1:0] be);
+    /* verilator no_inline_task */
+    logic [LINE_BITS-1:0] line;
+    line = old;
+    for (int i = 0; i < LINE_BYTES; i++) if (be[i]) line[i*8+:8] = data[i*8+:8];
+    return line;
+  endfunction
+
+  // CORE AND STASH REQUESTS
+
+  // The shadow keeps what a directed test wrote, for lines that only one class writes.
+  logic [LINE_BITS-1:0] shadow[logic [LINE_W-1:0]];
+
+  function automatic logic [LINE_BITS-1:0] shadow_of(input logic [LINE_W-1:0] line);
+    return shadow.exists(line) ? shadow[line] : u_mem.peek_line(line);
+  endfunction
+
+  task automatic core_read(input logic [LINE_W-1:0] line, input logic [PID_W-1:0] pid,
+                           output int unsigned id, input logic [SRC_W-1:0] src = '0,
+                           input int unsigned gap = 0);
+    u_core.send(OPC_READ, addr_of(line), '0, '0, pid, src, -1, gap, id);
+  endtask
+
+  task automatic core_write(input logic [LINE_W-1:0] line, input logic [LINE_BITS-1:0] data,
+                            input logic [PID_W-1:0] pid, output int unsigned id,
+                            input logic [SRC_W-1:0] src = '0, input int unsigned gap = 0);
+    u_core.send(OPC_WRITE_FULL, addr_of(line), data, '1, pid, src, -1, gap, id);
+    shadow[line] = data;
+  endtask
+
+  task automatic core_write_part(input logic [LINE_W-1:0] line, input logic [LINE_BITS-1:0] data,
+                                 input logic [LINE_BYTES-1:0] be, input logic [PID_W-1:0] pid,
+                                 output int unsigned id, input logic [SRC_W-1:0] src = '0,
+                                 input int unsigned gap = 0);
+    u_core.send(OPC_WRITE_PART, addr_of(line), data, be, pid, src, -1, gap, id);
+    shadow[line] = merge_bytes(shadow_of(line), data, be);
+  endtask
+
+  task automatic stash_write(
+      input logic [LINE_W-1:0] line, input logic [LINE_BITS-1:0] data,
+      input logic [LINE_BYTES-1:0] be, input bit full, input logic [PID_W-1:0] pid, input bit hint,
+      input logic [CORE_W-1:0] core, output int unsigned id, input int unsigned gap = 0);
+    u_stash.send(full ? OPC_WRITE_FULL : OPC_WRITE_PART, addr_of(line), data, be, pid, '0, -1, hint,
+                 core, gap, id);
+    shadow[line] = full ? data : merge_bytes(shadow_of(line), data, be);
+  endtask
+
+  task automatic wait_core(input int unsigned id, input logic [1:0] exp_status, input string what);
+    u_core.wait_done(id);
+    if (u_core.result_status(id) != exp_status)
+      tb_error($sformatf("%s: status %0d, expected %0d", what, u_core.result_status(id), exp_status
+               ));
+  endtask
+
+  task automatic wait_stash(input int unsigned id, input logic [1:0] exp_status, input string what);
+    u_stash.wait_done(id);
+    if (u_stash.result_status(id) != exp_status)
+      tb_error($sformatf("%s: status %0d, expected %0d", what, u_stash.result_status(id), exp_status
+               ));
+  endtask
+
+  task automatic read_line(input logic [LINE_W-1:0] line, input logic [PID_W-1:0] pid,
+                           output logic [LINE_BITS-1:0] data, output logic [1:0] status);
+    int unsigned id;
+    core_read(line, pid, id);
+    u_core.wait_done(id);
+    data   = u_core.result_data(id);
+    status = u_core.result_status(id);
+  endtask
+
+  // Reads a line and compares it with the shadow, or with the memory image for a line never
+  // written by the test.
+  task automatic expect_line(input logic [LINE_W-1:0] line, input logic [PID_W-1:0] pid,
+                             input string what);
+    logic [LINE_BITS-1:0] data;
+    logic [1:0] status;
+    read_line(line, pid, data, status);
+    if (status != STATUS_OK) tb_error($sformatf("%s: line %h status %0d", what, line, status));
+    else if (data != shadow_of(line))
+      tb_error($sformatf("%s: line %h reads %h, expected %h", what, line, data, shadow_of(line)));
+  endtask
+
+  task automatic write_line(input logic [LINE_W-1:0] line, input logic [LINE_BITS-1:0] data,
+                            input logic [PID_W-1:0] pid);
+    int unsigned id;
+    core_write(line, data, pid, id);
+    wait_core(id, STATUS_OK, $sformatf("write of line %h", line));
+  endtask
+
+  task automatic write_line_part(input logic [LINE_W-1:0] line, input logic [LINE_BITS-1:0] data,
+                                 input logic [LINE_BYTES-1:0] be, input logic [PID_W-1:0] pid);
+    int unsigned id;
+    core_write_part(line, data, be, pid, id);
+    wait_core(id, STATUS_OK, $sformatf("partial write of line %h", line));
+  endtask
+
+  // REGISTERS
+  task automatic reg_write(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] data);
+    u_apb.write(addr, data);
+  endtask
+
+  task automatic reg_read(input logic [APB_ADDR_W-1:0] addr, output logic [31:0] data);
+    u_apb.read(addr, data);
+  endtask
+
+  task automatic set_ctrl(input bit misroute_en, input logic [1:0] stash_mode);
+    reg_write(REG_CTRL, {29'd0, stash_mode, misroute_en});
+  endtask
+
+  task automatic set_partition(input logic [PID_W-1:0] pid, input logic [15:0] mask,
+                               input logic [15:0] min_lines, input logic [15:0] max_lines,
+                               input logic [1:0] mode, input bit no_alloc);
+    reg_write(REG_PART_SEL, 32'(pid));
+    reg_write(REG_PART_MASK, 32'(mask));
+    reg_write(REG_PART_MIN, 32'(min_lines));
+    reg_write(REG_PART_MAX, 32'(max_lines));
+    reg_write(REG_PART_CFG, {29'd0, no_alloc, mode});
+    reg_write(REG_PART_COMMIT, 32'd1);
+  endtask
+
+  function automatic logic [APB_ADDR_W-1:0] occ_reg(input int unsigned pid);
+    return REG_OCC_BASE + APB_ADDR_W'(4 * pid);
+  endfunction
+
+  // MAINTENANCE
+  task automatic maint_start(input bit invalidate, input bit by_pid, input logic [PID_W-1:0] pid,
+                             input logic [LINE_W-1:0] lo, input logic [LINE_W-1:0] hi,
+                             input bit exp_err = 1'b0);
+    logic [ADDR_W-1:0] lo_addr;
+    logic [ADDR_W-1:0] hi_addr;
+    lo_addr = addr_of(lo);
+    hi_addr = addr_of(hi);
+    reg_write(REG_MAINT_LO_L, lo_addr[31:0]);
+    reg_write(REG_MAINT_LO_H, 32'(lo_addr[ADDR_W-1:32]));
+    reg_write(REG_MAINT_HI_L, hi_addr[31:0]);
+    reg_write(REG_MAINT_HI_H, 32'(hi_addr[ADDR_W-1:32]));
+    u_apb.write(REG_MAINT_CMD, {1'b1, 24'd0, pid, by_pid, invalidate}, exp_err);
+  endtask
+
+  // Polls until DONE, then clears DONE, WR_ERR and the interrupt bit. Returns the status seen.
+  task automatic maint_wait(output logic [31:0] status);
+    longint unsigned limit;
+    limit = cycle + 64 * longint'(SETS * WAYS) + 100_000;
+    do begin
+      reg_read(REG_MAINT_STATUS, status);
+    end while (!status[1] && cycle < limit);
+    if (!status[1]) tb_error("maintenance command did not complete");
+    if (status[0]) tb_error("MAINT_STATUS.BUSY still set with DONE");
+    reg_write(REG_MAINT_STATUS, 32'h6);
+    reg_write(REG_IRQ_STATUS, 32'(1 << IRQ_MAINT_DONE));
+  endtask
+
+  task automatic maint_run(input bit invalidate, input bit by_pid, input logic [PID_W-1:0] pid,
+                           input logic [LINE_W-1:0] lo, input logic [LINE_W-1:0] hi);
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [31:0] status;  // only WR_ERR is checked here
+    /* verilator lint_on UNUSEDSIGNAL */
+    maint_start(invalidate, by_pid, pid, lo, hi);
+    maint_wait(status);
+    if (status[2]) tb_error("maintenance command reports a write error");
+  endtask
+
+  // QUIESCENT POINTS
+
+  // Waits until every model is idle and no handshake or valid has been seen for the given cycles.
+  task automatic wait_quiet(input int unsigned quiet_cycles = 200);
+    int unsigned n;
+    n = 0;
+    while (n < quiet_cycles) begin
+      @(posedge clk);
+      if (u_core.idle() && u_stash.idle() && u_mem.idle() && !progress && !crsp_valid &&
+          !ccmp_valid && !scmp_valid && !hint_valid && !axi_arvalid && !axi_awvalid &&
+          !axi_wvalid)
+        n++;
+      else n = 0;
+    end
+  endtask
+
+  task automatic release_holds();
+    u_mem.hold_ar = 1'b0;
+    u_mem.hold_aw = 1'b0;
+    u_mem.hold_w = 1'b0;
+    u_mem.hold_r = 1'b0;
+    u_mem.hold_b = 1'b0;
+    u_stash.hint_hold = 1'b0;
+  endtask
+
+  task automatic quiescent_check();
+    release_holds();
+    wait_quiet();
+    u_chk.check_quiescent();
+  endtask
+
+  // Cleans every line, then compares the memory image with the model.
+  task automatic memory_check();
+    release_holds();
+    wait_quiet();
+    maint_run(1'b0, 1'b0, '0, '0, LAST_LINE);
+    wait_quiet();
+    u_chk.check_quiescent();
+    u_chk.check_memory();
+  endtask
+
+  // RANDOM TRAFFIC
+  logic [LINE_W-1:0] hot_lines[$];
+  logic [PID_W-1:0] traffic_pids[$];
+  int unsigned pct_read = 45;
+  int unsigned pct_full = 20;
+  int unsigned pct_part = 20;  // the rest are stashes
+  int unsigned traffic_srcs = 4;
+  bit traffic_stop = 1'b0;
+  int unsigned traffic_running = 0;
+
+  task automatic random_op();
+    logic [LINE_W-1:0] line;
+    logic [PID_W-1:0] pid;
+    logic [SRC_W-1:0] src;
+    int unsigned pick;
+    line = hot_lines[$urandom_range(hot_lines.size()-1)];
+    pid  = traffic_pids[$urandom_range(traffic_pids.size()-1)];
+    src  = SRC_W'($urandom_range(traffic_srcs - 1));
+    pick = $urandom_range(99);
+    if (pick < pct_read) begin
+      u_core.send(OPC_READ, addr_of(line), '0, '0, pid, src, -1, 0, last_id);
+    end else if (pick < pct_read + pct_full) begin
+      u_core.send(OPC_WRITE_FULL, addr_of(line), random_line(), '1, pid, src, -1, 0, last_id);
+    end else if (pick < pct_read + pct_full + pct_part) begin
+      u_core.send(OPC_WRITE_PART, addr_of(line), random_line(), random_be(), pid, src, -1, 0,
+                  last_id);
+    end else begin
+      u_stash.send($urandom_range(1) != 0 ? OPC_WRITE_FULL : OPC_WRITE_PART, addr_of(line),
+                   random_line(), random_be(), pid, src, -1, 1'($urandom_range(1)),
+                   CORE_W'($urandom_range(63)), 0, last_id);
+    end
+  endtask
+
+  // Sends random requests over the hot lines, keeping at most the given number outstanding.
+  task automatic run_traffic(input int unsigned count, input int unsigned depth = 24);
+    traffic_running++;
+    for (int unsigned i = 0; i < count && !traffic_stop; i++) begin
+      while (u_core.outstanding() + u_stash.outstanding() >= depth && !traffic_stop) @(posedge clk);
+      if (!traffic_stop) random_op();
+      if ($urandom_range(3) == 0) @(posedge clk);
+    end
+    traffic_running--;
+  endtask
+
+  task automatic start_traffic(input int unsigned count, input int unsigned depth = 24);
+    traffic_stop = 1'b0;
+    fork
+      run_traffic(count, depth);
+    join_none
+  endtask
+
+  task automatic stop_traffic();
+    traffic_stop = 1'b1;
+    while (traffic_running > 0) @(posedge clk);
+  endtask
+
+  // Sets every backpressure and reordering knob for random tests.
+  task automatic set_backpressure(input int unsigned pct);
+    u_core.rsp_stall_pct = pct;
+    u_core.cmp_stall_pct = pct;
+    u_core.req_gap_pct = pct / 2;
+    u_core.wd_gap_pct = pct;
+    u_stash.cmp_stall_pct = pct;
+    u_stash.hint_stall_pct = pct;
+    u_stash.req_gap_pct = pct / 2;
+    u_stash.wd_gap_pct = pct;
+    u_mem.ar_stall_pct = pct;
+    u_mem.aw_stall_pct = pct;
+    u_mem.w_stall_pct = pct;
+    u_mem.r_stall_pct = pct;
+    u_mem.b_stall_pct = pct;
+    u_mem.reorder = pct > 0;
+    u_mem.interleave = pct > 0;
+  endtask
+
+  // TESTS
+
+  // Requests whose answers a test does not follow and registers of which it reads one field leave
+  // variables and bits unused in the test bodies.
+  /* verilator lint_off UNUSEDSIGNAL */
+  `include "smoke_paths.svh"
+  `include "reset_mid_traffic.svh"
+  `include "reset_first_cycle.svh"
+  `include "random_traffic.svh"
+  `include "corner_set_all_held.svh"
+  `include "corner_wb_read_race.svh"
+  `include "corner_read_wb_buffer.svh"
+  `include "corner_stash_evict.svh"
+  `include "corner_mask_shrink.svh"
+  `include "corner_same_set_pairs.svh"
+  `include "corner_credit_cycling.svh"
+  `include "corner_last_resource.svh"
+  `include "corner_fill_interleave.svh"
+  `include "corner_ecc_poison.svh"
+  `include "review_part_full_wb_full.svh"
+  `include "review_poll_wb_line.svh"
+  `include "review_maint_clean_done.svh"
+  `include "credits_classes.svh"
+  `include "stash_modes.svh"
+  `include "axi_errors.svh"
+  `include "perf_read_hits.svh"
+  `include "perf_stream_miss.svh"
+  `include "perf_isolation.svh"
+  `include "registers.svh"
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  initial begin
+    rst_n = 1'b0;
+    slice_id = SLICE_ID;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke_paths";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($value$plusargs("WATCHDOG=%d", watchdog_limit));
+    void'($value$plusargs("ERROR_LIMIT=%d", error_limit));
+    void'($urandom(seed));
+    $display("tb_top: test %s seed %0d, %0d sets, %0d ways, %0d trackers, %0d write-back entries",
+             test_name, seed, SETS, WAYS, TRACKERS, WB_ENTRIES);
+    reset_dut(8);
+    wait_ready();
+    test_go = 1'b1;
+    if (!(test_name inside {"smoke_paths", "reset_mid_traffic", "reset_first_cycle", "random_traffic", "corner_set_all_held", "corner_wb_read_race", "corner_read_wb_buffer", "corner_stash_evict", "corner_mask_shrink", "corner_same_set_pairs", "corner_credit_cycling", "corner_last_resource", "corner_fill_interleave", "corner_ecc_poison", "review_part_full_wb_full", "review_poll_wb_line", "review_maint_clean_done", "credits_classes", "stash_modes", "axi_errors", "perf_read_hits", "perf_stream_miss", "perf_isolation", "registers"}))
+      end_test($sformatf("unknown test %s", test_name));
+  end
+
+  // Each test runs in its own process, which keeps the generated code of one test apart from the
+  // others and the C++ build short.
+
+  initial begin
+    wait (test_go);
+    if (test_name == "smoke_paths") begin
+      test_smoke_paths();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "reset_mid_traffic") begin
+      test_reset_mid_traffic();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "reset_first_cycle") begin
+      test_reset_first_cycle();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "random_traffic") begin
+      test_random_traffic();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "corner_set_all_held") begin
+      test_corner_set_all_held();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "corner_wb_read_race") begin
+      test_corner_wb_read_race();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "corner_read_wb_buffer") begin
+      test_corner_read_wb_buffer();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "corner_stash_evict") begin
+      test_corner_stash_evict();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "corner_mask_shrink") begin
+      test_corner_mask_shrink();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "corner_same_set_pairs") begin
+      test_corner_same_set_pairs();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "corner_credit_cycling") begin
+      test_corner_credit_cycling();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "corner_last_resource") begin
+      test_corner_last_resource();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "corner_fill_interleave") begin
+      test_corner_fill_interleave();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "corner_ecc_poison") begin
+      test_corner_ecc_poison();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "review_part_full_wb_full") begin
+      test_review_part_full_wb_full();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "review_poll_wb_line") begin
+      test_review_poll_wb_line();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "review_maint_clean_done") begin
+      test_review_maint_clean_done();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "credits_classes") begin
+      test_credits_classes();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "stash_modes") begin
+      test_stash_modes();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "axi_errors") begin
+      test_axi_errors();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "perf_read_hits") begin
+      test_perf_read_hits();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "perf_stream_miss") begin
+      test_perf_stream_miss();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "perf_isolation") begin
+      test_perf_isolation();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "registers") begin
+      test_registers();
+      end_test();
+    end
+  end
+endmodule
