@@ -598,6 +598,7 @@ module awl_data
       i_commit.status,
       i_commit.llc_written,
       i_commit.evict,
+      i_commit.par_repair,
       copy_full,
       copy_count,
       fwd_count,
