@@ -317,8 +317,10 @@ module awl_checker
       fail("reset", $sformatf("request or write data ready high %s", phase));
     if (o_crsp_valid || o_ccmp_valid || o_scmp_valid || o_hint_valid)
       fail("reset", $sformatf("response, completion or hint valid high %s", phase));
-    if (o_axi_awvalid || o_axi_wvalid || o_axi_arvalid || o_axi_bready || o_axi_rready)
-      fail("reset", $sformatf("AXI valid or ready high %s", phase));
+    if (o_axi_awvalid || o_axi_wvalid || o_axi_arvalid)
+      fail("reset", $sformatf("AXI valid high %s", phase));
+    if (!i_rst_n && (o_axi_bready || o_axi_rready))
+      fail("reset", $sformatf("AXI ready high %s", phase));
   endfunction
 
   function automatic bit handle_reset();
@@ -338,8 +340,7 @@ module awl_checker
     reset_cycles = 0;
     if (!reset_seen) return 1'b1;
     since_reset++;
-    if (!init_done && (o_creq_ready || o_sreq_ready || o_crd_rd || o_crd_wb || o_crd_st ||
-                       o_axi_bready || o_axi_rready)) begin
+    if (!init_done && (o_creq_ready || o_sreq_ready || o_crd_rd || o_crd_wb || o_crd_st)) begin
       if (since_reset < INIT_CYCLES)
         fail("reset", $sformatf(
              "port active %0d cycles after reset, the walk takes %0d", since_reset, INIT_CYCLES));

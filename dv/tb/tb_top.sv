@@ -640,9 +640,10 @@ module tb_top;
     forever begin
       @(posedge clk);
       if (rst_n && (crd_rd || crd_wb || crd_st)) reset_quiet = 1'b0;
+      // BREADY and RREADY need only be low in reset itself, so they are checked there alone.
       if (reset_quiet && (creq_ready || cwd_ready || sreq_ready || swd_ready || crsp_valid ||
                           ccmp_valid || scmp_valid || hint_valid || axi_arvalid || axi_awvalid ||
-                          axi_wvalid || axi_bready || axi_rready))
+                          axi_wvalid || (!rst_n && (axi_bready || axi_rready))))
         tb_error("a ready or valid is high during reset or the initialization walk");
       if (!rst_n) begin
         reset_quiet = 1'b1;
