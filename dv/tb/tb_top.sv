@@ -629,6 +629,7 @@ module tb_top;
   // From reset until the first credit returns, no ready and no valid may be high, and the cycles
   // of the first credit and the first accepted request are kept for the reset tests.
   bit reset_quiet = 1'b0;
+  int unsigned quiet_cycles = 0;
   longint unsigned release_cycle = 0;
   longint unsigned first_crd_rd_cycle = 0;
   longint unsigned first_crd_st_cycle = 0;
@@ -640,13 +641,17 @@ module tb_top;
     forever begin
       @(posedge clk);
       if (rst_n && (crd_rd || crd_wb || crd_st)) reset_quiet = 1'b0;
-      // BREADY and RREADY need only be low in reset itself, so they are checked there alone.
-      if (reset_quiet && (creq_ready || cwd_ready || sreq_ready || swd_ready || crsp_valid ||
+      // BREADY and RREADY need only be low in reset itself, and request readies only until the
+      // SETS / 4 cycles of the tag walk have passed.
+      if (rst_n) quiet_cycles++;
+      if (reset_quiet && (((creq_ready || cwd_ready || sreq_ready || swd_ready) &&
+                           (!rst_n || quiet_cycles <= SETS / 4)) || crsp_valid ||
                           ccmp_valid || scmp_valid || hint_valid || axi_arvalid || axi_awvalid ||
                           axi_wvalid || (!rst_n && (axi_bready || axi_rready))))
         tb_error("a ready or valid is high during reset or the initialization walk");
       if (!rst_n) begin
         reset_quiet = 1'b1;
+        quiet_cycles = 0;
         first_crd_rd_cycle = 0;
         first_crd_st_cycle = 0;
         first_creq_cycle = 0;
