@@ -1,5 +1,6 @@
 rtl/awl_pkg.sv
 rtl/awl_data_pkg.sv
+rtl/awl_mshr_pkg.sv
 rtl/prim/awl_fifo.sv
 rtl/prim/awl_rr_arb.sv
 rtl/prim/awl_secded_enc.sv
@@ -10,6 +11,9 @@ rtl/awl_ingress_pick.sv
 rtl/awl_ingress_entry.sv
 rtl/awl_ingress.sv
 rtl/awl_tagpipe.sv
+rtl/awl_mshr_pick.sv
+rtl/awl_mshr_trk.sv
+rtl/awl_mshr_wb.sv
 rtl/awl_mshr.sv
 rtl/awl_axi_skid.sv
 rtl/awl_axi.sv

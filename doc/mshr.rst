@@ -1,0 +1,255 @@
+=====================
+Tracker unit notes
+=====================
+
+``awl_mshr`` keeps the line miss trackers and the bookkeeping of the write-back buffer. It answers
+the tag pipeline's searches, asks ``awl_axi`` for AR and AW, hands complete fills to ``awl_data``
+as fill commands, and sends the internal operation that drops the way of a failed fill. The data of
+the write-back buffer lives in the line store of ``awl_data``. Only the state of each entry is kept
+here. Port behaviour is fixed in the slice interface document (sections "Where requests meet",
+"Memory port", "Errors", "Reservation and return", "Commit record" and "Trackers, write-back
+entries and memory"). This note covers how the unit is built and the timing that it adds.
+
+Every field is held in flops, because the searches compare every tracker and entry in one cycle.
+The reader lists (four readers of 14 bits per tracker) are in flops as well. A merge writes one
+reader while a fill command reads all four of another tracker in the same cycle, which a one-port
+RAM without a write mask cannot serve.
+
+Trackers
+========
+
+A tracker is allocated by a commit with ``trk_alloc`` and holds the line, set, way, partition and
+up to four readers in merge order. It moves through these states:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Meaning
+     - Leaves on
+   * - ``TRK_FREE``
+     - free
+     - ``trk_alloc``
+   * - ``TRK_WAIT_WB``
+     - AR held for write-back entry ``wb_ref``
+     - that entry being freed
+   * - ``TRK_AR_PEND``
+     - AR to send
+     - picked into the AR register
+   * - ``TRK_AR_OUT``
+     - in the AR register
+     - ``o_ar_valid`` and ``i_ar_ready``
+   * - ``TRK_AR_SENT``
+     - AR sent
+     - ``i_fill_done_valid``
+   * - ``TRK_SEALED``
+     - fill arrived, no more readers
+     - picked into the fill command register
+   * - ``TRK_FILL_OUT``
+     - in the fill command register
+     - ``o_fill_valid`` and ``i_fill_ready``
+   * - ``TRK_FILLING``
+     - fill command taken
+     - ``i_fill_closed_valid``, which closes the tracker
+   * - ``TRK_ERR_PEND``, ``TRK_ERR_OUT``, ``TRK_ERR_WAIT``
+     - failed fill with a way: invalidate to send, in the register, sent
+     - commit of ``OP_FILL_ERR`` for this tracker, which closes it
+
+A tracker is open in every state but ``TRK_FREE``. It is mergeable in ``TRK_WAIT_WB`` to
+``TRK_AR_SENT`` with fewer than four readers, and sealed from ``TRK_SEALED`` on. It holds its way,
+for the held-way search, until it closes. This matters after a failed fill, because the
+``OP_FILL_ERR`` operation must find the way still owned by the failed line.
+
+A new tracker with ``trk_wait_wb`` waits only when entry ``wb_ref`` still holds its line and is
+not freed in the commit cycle. The entry may have been freed, and even taken for another line,
+since the search two cycles earlier. The wait ends when the entry is freed, which for a partial
+entry is the cycle its B arrives. A full-line entry is never waited for in normal operation,
+because reads forward from it instead.
+
+Write-back entries
+==================
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Meaning
+     - Leaves on
+   * - ``ENTRY_FREE``
+     - free
+     - ``wb_alloc``
+   * - ``ENTRY_DATA_WAIT``
+     - line store not yet written
+     - ``i_wb_ready_valid``
+   * - ``ENTRY_DATA_READY``
+     - queued for AW
+     - ``o_aw_valid`` and ``i_aw_ready``
+   * - ``ENTRY_ISSUED``
+     - B awaited
+     - ``i_b_valid``, to ``ENTRY_FREE`` or ``ENTRY_DRAINING``
+   * - ``ENTRY_DRAINING``
+     - B arrived, forwards still to be read
+     - forward count reaching zero
+
+Each entry counts its forwards, up by one at every commit with ``wb_fwd`` for it and down by one
+at every ``i_fwd_done_valid`` for it. An entry is freed in the cycle that its B has arrived (in
+this cycle or earlier) and its count after this cycle's changes is zero, unless a forward to it
+commits in that cycle. ``o_lk_wb_fwd_ok`` is set for a full-line entry in ``ENTRY_DATA_WAIT`` to
+``ENTRY_ISSUED``. A write-around entry never forwards.
+
+Timing
+======
+
+Every output is a register or a decode of registers. The table gives the cycle in which an
+output reflects an input event of cycle ``c``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event in cycle ``c``
+     - Output
+     - Cycle
+   * - ``i_lk_valid``
+     - ``o_lk_*``, from the state at the start of cycle ``c``
+     - ``c + 1``
+   * - commit, fill done, fill closed, B, data ready, forward done
+     - ``o_trk_free``, ``o_trk_sealed``, ``o_wb_free`` and the search state
+     - ``c + 1``
+   * - a tracker closes, an entry is freed
+     - one pulse on ``o_evt_trk_close``, ``o_evt_wb_free``
+     - ``c + 1``
+   * - ``i_fill_done_valid`` with ``i_fill_done_err``
+     - ``o_rd_err``, ``o_rd_err_line``
+     - ``c + 1``
+   * - ``i_b_valid`` with ``i_b_err``
+     - ``o_wr_err``, ``o_wr_err_line``
+     - ``c + 1``
+   * - ``i_fill_done_valid``
+     - earliest ``o_fill_valid`` for the tracker
+     - ``c + 2``
+   * - ``i_wb_ready_valid``
+     - earliest ``o_aw_valid`` for the entry
+     - ``c + 1``
+
+Because a tracker is picked for its fill command no earlier than the cycle after it sealed, a
+reader merged in the sealing cycle is in the command. A merge one cycle later would find
+``o_trk_sealed`` set at P4 and be returned.
+
+Requests
+========
+
+AR, fill commands and invalidates each have one output register, reloaded in the cycle it is
+taken, so each can issue one request per cycle. The tracker is picked by a two-level round robin
+(``awl_mshr_pick``): groups of eight trackers, a round-robin pointer among the groups and one
+within each group. A waiting tracker is picked within ``8 * ceil(TRACKERS / 8)`` picks.
+
+AW requests are served in the order in which the entries' data became ready, from a FIFO of entry
+numbers, so ``o_aw_*`` comes straight from the FIFO head.
+
+The fill command carries ``buf_id = trk mod 16``, the reader count and list, and ``err``. A failed
+fill is answered through the same command with ``err`` set. When the tracker has a way, we then
+send ``OP_FILL_ERR`` (class ``CLS_IN``, with the line, way, partition and tracker) on
+``o_in_*`` and close the tracker at its commit. ``awl_data`` reports a close for a failed fill
+when it accepts the command, and that report is ignored here.
+
+Assertions
+==========
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Checks
+   * - ``p_one_tracker_per_line``, ``p_one_entry_per_line``
+     - an allocation never finds an open tracker (busy entry) of its line
+   * - ``p_one_tracker_per_way``
+     - no two open trackers hold one set and way
+   * - ``p_no_read_behind_write``
+     - no AR is presented for a line that has a write-back entry
+   * - ``p_merge_limit``
+     - a merge targets an open, unsealed tracker with fewer than four readers
+   * - ``p_forward_count_positive``, ``p_forward_count_range``
+     - the forward count never goes below zero or past its range
+   * - ``p_b_after_aw``
+     - no B for an entry that has not sent AW
+   * - ``p_no_free_on_forward``
+     - no entry is freed in the cycle a forward to it commits
+   * - ``p_forward_legal``
+     - a forward targets a busy full-line entry of its line
+   * - ``p_alloc_free``, ``p_alloc_way_legal``, ``p_alloc_or_merge``
+     - allocations take free trackers and entries and legal ways
+   * - ``p_fill_expected``, ``p_close_expected``, ``p_invalidate_expected``,
+       ``p_ready_expected``
+     - fill done, close, ``OP_FILL_ERR`` commit and data ready arrive only in the matching state
+   * - ``p_ar_stable``, ``p_fill_stable``, ``p_in_stable``, ``p_aw_stable``
+     - requests hold while valid and not ready
+
+Files
+=====
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``awl_mshr.sv``
+     - the two tables and the AR check across them
+   * - ``awl_mshr_pkg.sv``
+     - state encodings and the forward count width
+   * - ``awl_mshr_trk.sv``
+     - trackers, tracker and held-way search, AR, fill and invalidate registers
+   * - ``awl_mshr_wb.sv``
+     - write-back entries, entry search, AW queue
+   * - ``awl_mshr_pick.sv``
+     - two-level round-robin pick
+
+Unit testbench
+==============
+
+``dv/unit/mshr/run.sh`` builds ``awl_mshr_tb`` with Verilator at three sizes and runs seven tests
+on a fixed seed. The testbench plays the tag pipeline, ``awl_axi`` and ``awl_data`` from a
+behavioural model of the trackers and entries. It checks every registered output in every cycle,
+the search results, every presented request and every fill command field, and it drains all work
+at the end of each test. Commits that are returned or not valid carry random fields, which the
+unit must ignore.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``merge_four``
+     - four readers in one tracker, search says not mergeable, fill lists them in order
+   * - ``wait_partial``
+     - a read miss behind a write-around sends no AR until the B, also when allocated in the
+       cycle that the B frees the entry
+   * - ``forward_hold``
+     - an entry outlives its B until two forwards are read (DR-4), and a B in the cycle of a
+       forward commit
+   * - ``fill_error``
+     - failed fills with and without a way, invalidate held back by ``i_in_ready``, B error
+   * - ``random_light``
+     - 5,000 cycles of mixed traffic with 5% read and write errors
+   * - ``random_crowd``
+     - 8,000 cycles with memory held off until every tracker and entry is busy, then released
+   * - ``reset_mid``
+     - reset after 500 cycles of traffic, then an allocation in the first cycle after it
+
+Results of ``dv/unit/mshr/run.sh``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Size (sets, ways, trackers, entries)
+     - Result
+   * - 2048, 16, 64, 16
+     - 7 passed, 0 failed
+   * - 256, 8, 20, 6
+     - 7 passed, 0 failed
+   * - 4, 4, 4, 4
+     - 7 passed, 0 failed
+
+The 256-set size also passed on seeds 2 to 9 (``+seed=N``). Six one-line faults, applied by hand
+to copies of the RTL, were each caught by a test or an assertion. The unit lints clean alone with
+Verilator ``-Wall`` and slang at all three sizes, and Yosys reads it with no latch, undriven net
+or ``check`` problem. It has not been synthesized or timed, and it has not run in the slice.

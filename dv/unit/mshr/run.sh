@@ -1,0 +1,44 @@
+#!/usr/bin/env bash
+# Usage: dv/unit/mshr/run.sh [build directory]
+set -euo pipefail
+
+build_dir=${1:-build/mshr}
+seed=${SEED:-1}
+mkdir -p "$build_dir"
+
+sources="rtl/awl_pkg.sv rtl/awl_mshr_pkg.sv rtl/prim/awl_fifo.sv rtl/prim/awl_rr_arb.sv rtl/awl_mshr_pick.sv
+  rtl/awl_mshr_trk.sv rtl/awl_mshr_wb.sv rtl/awl_mshr.sv dv/unit/mshr/awl_mshr_tb.sv"
+
+passed=0
+failed=0
+
+# name | parameters
+configs=(
+  "full|-GSETS=2048 -GWAYS=16 -GTRACKERS=64 -GWB_ENTRIES=16"
+  "odd|-GSETS=256 -GWAYS=8 -GTRACKERS=20 -GWB_ENTRIES=6"
+  "formal|-GSETS=4 -GWAYS=4 -GTRACKERS=4 -GWB_ENTRIES=4"
+)
+
+for entry in "${configs[@]}"; do
+  IFS='|' read -r name params <<<"$entry"
+  dir="$build_dir/$name"
+  log="$dir.log"
+  # shellcheck disable=SC2086
+  if verilator --binary -j 2 --quiet --assert --timing -Wno-fatal -Wno-lint -Wno-style --unroll-count 4 \
+    --x-assign unique --x-initial unique --top-module awl_mshr_tb --Mdir "$dir" \
+    $params -GSEED="$seed" $sources >"$log" 2>&1 &&
+    "$dir/Vawl_mshr_tb" +verilator+rand+reset+2 +verilator+seed+"$seed" >>"$log" 2>&1; then
+    :
+  fi
+  result=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -1 || true)
+  if [ -n "$result" ] && [ "${result#* passed, }" = "0 failed" ] && ! grep -q '%Error' "$log"; then
+    echo "PASS $name: $result"
+    passed=$((passed + 1))
+  else
+    echo "FAIL $name: ${result:-no result} (see $log)"
+    failed=$((failed + 1))
+  fi
+done
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
