@@ -17,10 +17,11 @@ task automatic test_reset_first_cycle();
   u_apb.read(REG_STATUS, value);
   tb_check(WALK <= 4 || value[0] == 1'b0, "STATUS.INIT_DONE set at the start of the walk");
 
-  // held maintenance command and requests waiting for credits
-  maint_start(1'b0, 1'b1, 5'd31, '0, '0);
+  // requests waiting for credits, queued first because the walk of a small slice is shorter than
+  // the APB writes of the held maintenance command
   core_read(line_at(1, 1), '0, rd_id);
   stash_write(line_at(2, 1), random_line(), '1, 1'b1, '0, 1'b0, '0, st_id);
+  maint_start(1'b0, 1'b1, 5'd31, '0, '0);
 
   // poll STATUS back to back until INIT_DONE
   first_done = 0;
@@ -54,10 +55,16 @@ task automatic test_reset_first_cycle();
       $sformatf(
       "credits returned RD %0d WB %0d ST %0d", credit_pulses[0], credit_pulses[1], credit_pulses[2]
       ));
-  tb_check(first_creq_cycle == first_crd_rd_cycle + 1,
-           "core request not accepted in the first cycle its credit allows");
-  tb_check(first_sreq_cycle == first_crd_st_cycle + 1,
-           "stash request not accepted in the first cycle its credit allows");
+  tb_check(first_creq_cycle == first_crd_rd_cycle + 1, $sformatf(
+           "core request accepted in cycle %0d, first RD credit in cycle %0d",
+           first_creq_cycle,
+           first_crd_rd_cycle
+           ));
+  tb_check(first_sreq_cycle == first_crd_st_cycle + 1, $sformatf(
+           "stash request accepted in cycle %0d, first ST credit in cycle %0d",
+           first_sreq_cycle,
+           first_crd_st_cycle
+           ));
 
   // the held maintenance command runs
   maint_wait(status);
