@@ -1,0 +1,94 @@
+SHELL := bash
+.SHELLFLAGS := -euo pipefail -c
+.DEFAULT_GOAL := all
+
+TOP := awl_top
+RTL_F := rtl/awl.f
+SYN_F := syn/awl_syn.f
+VLT := scripts/verilator.vlt
+BUILD_DIR ?= build
+SETS ?= 2048
+
+# Shipped parameter sets: full size, layout size and formal size
+LINT_SIZES := full pnr formal
+PARAMS_full :=
+PARAMS_pnr := SETS=256
+PARAMS_formal := SETS=4 WAYS=4 TRACKERS=4
+
+SV_SOURCES = $(shell find rtl dv syn -name '*.sv' -o -name '*.svh' | sort)
+
+export TMPDIR := /tmp
+
+.PHONY: all lint lint-filelist lint-format test test-prim elab model synth pnr clean
+
+all: lint test elab
+
+# LINT
+lint: lint-filelist lint-format $(addprefix lint-verilator-,$(LINT_SIZES) syn) \
+	$(addprefix lint-slang-,$(LINT_SIZES) syn)
+
+lint-verilator-%: $(RTL_F)
+	verilator --lint-only -Wall --quiet --top-module $(TOP) $(VLT) -f $(RTL_F) \
+		$(addprefix -G,$(PARAMS_$*))
+
+lint-verilator-syn: $(SYN_F)
+	verilator --lint-only -Wall --quiet --top-module $(TOP) $(VLT) -f $(SYN_F)
+
+lint-slang-%: $(RTL_F)
+	slang -q -Werror --top $(TOP) -f $(RTL_F) $(addprefix -G ,$(PARAMS_$*))
+
+lint-slang-syn: $(SYN_F)
+	slang -q -Werror --top $(TOP) -f $(SYN_F)
+
+# The synthesis list is the simulation list with the macro-tiled RAM wrapper,
+# followed by the macro models.
+lint-filelist: $(RTL_F) $(SYN_F)
+	diff <(sed 's#^rtl/prim/awl_ram_sp\.sv$$#syn/ram/awl_ram_sp.sv#' $(RTL_F)) \
+		<(grep -v '^syn/ram/\(fakeram\|awl_fakeram_model\)' $(SYN_F))
+
+lint-format:
+	@status=0; for file in $(SV_SOURCES); do \
+		verible-verilog-format --verify $$file >/dev/null 2>&1 || { echo "$$file needs formatting"; status=1; }; \
+	done; exit $$status
+
+# TEST
+test:
+	mkdir -p $(BUILD_DIR)
+	bash dv/run_tests.sh | tee $(BUILD_DIR)/test.log
+	tail -n 1 $(BUILD_DIR)/test.log | grep -Eq '^[1-9][0-9]* passed, 0 failed$$'
+
+test-prim:
+	bash dv/unit/prim/run.sh $(BUILD_DIR)/prim
+
+# ELABORATION
+elab: $(RTL_F)
+	mkdir -p $(BUILD_DIR)/elab
+	yosys -q -l $(BUILD_DIR)/elab/elab.log -s scripts/elab.ys \
+		|| { tail -n 40 $(BUILD_DIR)/elab/elab.log; exit 1; }
+
+# PROTOCOL MODELS
+model:
+	$(MAKE) -C model
+
+# SYNTHESIS AND LAYOUT
+FLOW_HOME ?= $(error FLOW_HOME must point at the OpenROAD flow)
+FLOW_ARGS = DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(BUILD_DIR)/$@) \
+	AWL_SETS=$(SETS)
+FLOW_REPORTS = $(BUILD_DIR)/$@/reports/asap7/awl/base
+FLOW_LOGS = $(BUILD_DIR)/$@/logs/asap7/awl/base
+
+synth:
+	mkdir -p $(BUILD_DIR)/synth
+	$(MAKE) -C $(FLOW_HOME) $(FLOW_ARGS) synth
+	$(MAKE) -C $(FLOW_HOME) $(FLOW_ARGS) run RUN_SCRIPT=$(abspath scripts/synth_timing.tcl) \
+		RUN_LOG_NAME_STEM=awl_timing
+	bash scripts/synth_report.sh $(FLOW_LOGS)/awl_timing.log $(FLOW_REPORTS)/synth_stat.txt \
+		| tee $(BUILD_DIR)/synth/summary.txt
+
+pnr: SETS = 256
+pnr:
+	mkdir -p $(BUILD_DIR)/pnr
+	$(MAKE) -C $(FLOW_HOME) $(FLOW_ARGS) finish
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,52 @@
+#!/usr/bin/env bash
+# Usage: dv/unit/prim/run.sh [build directory] [name pattern]
+set -euo pipefail
+
+build_dir=${1:-build/prim}
+pattern=${2:-.}
+seed=${SEED:-1}
+mkdir -p "$build_dir"
+
+passed=0
+failed=0
+
+# name | top | sources | parameters
+tests=(
+  "fifo_d1|awl_fifo_tb|rtl/prim/awl_fifo.sv|-GDEPTH=1"
+  "fifo_d3|awl_fifo_tb|rtl/prim/awl_fifo.sv|-GDEPTH=3"
+  "fifo_d16|awl_fifo_tb|rtl/prim/awl_fifo.sv|-GDEPTH=16"
+  "rr_arb_n1|awl_rr_arb_tb|rtl/prim/awl_rr_arb.sv|-GN=1"
+  "rr_arb_n3|awl_rr_arb_tb|rtl/prim/awl_rr_arb.sv|-GN=3"
+  "rr_arb_n13|awl_rr_arb_tb|rtl/prim/awl_rr_arb.sv|-GN=13"
+  "secded|awl_secded_tb|rtl/awl_pkg.sv rtl/prim/awl_secded_enc.sv rtl/prim/awl_secded_dec.sv|"
+  "ram_256x64|awl_ram_sp_tb|rtl/prim/awl_ram_sp.sv|-GDEPTH=256 -GWIDTH=64"
+  "ram_6x3|awl_ram_sp_tb|rtl/prim/awl_ram_sp.sv|-GDEPTH=6 -GWIDTH=3"
+  "ram_syn_8x16|awl_ram_sp_tb|syn/ram/*.sv|-GDEPTH=8 -GWIDTH=16"
+  "ram_syn_1024x576|awl_ram_sp_tb|syn/ram/*.sv|-GDEPTH=1024 -GWIDTH=576"
+  "ram_syn_64x672|awl_ram_sp_tb|syn/ram/*.sv|-GDEPTH=64 -GWIDTH=672"
+  "ram_syn_512x672|awl_ram_sp_tb|syn/ram/*.sv|-GDEPTH=512 -GWIDTH=672"
+  "ram_syn_16x512|awl_ram_sp_tb|syn/ram/*.sv|-GDEPTH=16 -GWIDTH=512"
+  "ram_syn_300x100|awl_ram_sp_tb|syn/ram/*.sv|-GDEPTH=300 -GWIDTH=100"
+)
+
+for entry in "${tests[@]}"; do
+  IFS='|' read -r name top sources params <<<"$entry"
+  [[ $name =~ $pattern ]] || continue
+  dir="$build_dir/$name"
+  log="$dir.log"
+  # shellcheck disable=SC2086
+  if verilator --binary -j 2 --quiet --assert --timing \
+    --x-assign unique --x-initial unique --top-module "$top" --Mdir "$dir" \
+    $params $sources "dv/unit/prim/$top.sv" >"$log" 2>&1 &&
+    "$dir/V$top" +verilator+rand+reset+2 +verilator+seed+"$seed" >>"$log" 2>&1 &&
+    grep -q '^PASS' "$log" && ! grep -q '^FAIL\|%Error' "$log"; then
+    echo "PASS $name"
+    passed=$((passed + 1))
+  else
+    echo "FAIL $name (see $log)"
+    failed=$((failed + 1))
+  fi
+done
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

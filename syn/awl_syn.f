@@ -1,0 +1,37 @@
+rtl/awl_pkg.sv
+rtl/awl_data_pkg.sv
+rtl/awl_mshr_pkg.sv
+rtl/prim/awl_fifo.sv
+rtl/prim/awl_rr_arb.sv
+rtl/prim/awl_secded_enc.sv
+rtl/prim/awl_secded_dec.sv
+syn/ram/awl_ram_sp.sv
+rtl/awl_ingress_wdata.sv
+rtl/awl_ingress_pick.sv
+rtl/awl_ingress_entry.sv
+rtl/awl_ingress.sv
+rtl/awl_tagpipe.sv
+rtl/awl_mshr_pick.sv
+rtl/awl_mshr_trk.sv
+rtl/awl_mshr_wb.sv
+rtl/awl_mshr.sv
+rtl/awl_axi_skid.sv
+rtl/awl_axi.sv
+rtl/awl_data_ecc_enc.sv
+rtl/awl_data_ecc_dec.sv
+rtl/awl_data_bank.sv
+rtl/awl_data_fill.sv
+rtl/awl_data_store.sv
+rtl/awl_data_rsp.sv
+rtl/awl_data.sv
+rtl/awl_part.sv
+rtl/awl_stash.sv
+rtl/awl_cfg_maint.sv
+rtl/awl_cfg.sv
+rtl/awl_top.sv
+syn/ram/awl_fakeram_model.sv
+syn/ram/fakeram7_256x256.sv
+syn/ram/fakeram_256x128.sv
+syn/ram/fakeram_256x64.sv
+syn/ram/fakeram7_256x32.sv
+syn/ram/fakeram7_64x256.sv
