@@ -68,18 +68,20 @@ cannot overflow because every copy holds a write-back entry.
 Bank timing
 -----------
 
-The SRAM request (enable, write enable, row, write data) is registered, so the macro sees flop
-outputs. A command issued in cycle ``t`` accesses the SRAM in ``t+1``, and its read data is
+The SRAM request (enable, write enable, row, write data) is registered. Write data is registered
+raw, with a poison flag per word and the injection flip, and the check bits are encoded between
+the register and the macro. This keeps the encoder off the slot read, fill and merge paths. The
+queue head is also held in a register. A command issued in cycle ``t`` accesses the SRAM in ``t+1``, and its read data is
 decoded in ``t+3``. The bank accepts its next command in ``t+2``, which keeps every access two
 cycles apart.
 
 A partial write holds its bank from issue until the merge. The slot data and byte enables are
 parked in the write data register, which nothing else uses while the bank is held. In ``t+3`` the
-decoded line is merged with them, re-encoded and registered as the write, so the bank is free
+decoded line is merged with them and registered as the write, so the bank is free
 again in ``t+5``.
 
 Read results for a response go into a two-line FIFO per bank. A read issues only when the FIFO
-has room counting the reads already in the pipeline, so a stalled response port stops the bank
+has room counting the reads already in the pipeline (a registered count of both), so a stalled response port stops the bank
 but never drops a line.
 
 Issue arbitration
@@ -93,7 +95,10 @@ Shared resources are granted once per cycle by round robin:
 - the forward queue, four entries, among banks whose head is a forward;
 - one fill write, among the fill buffers whose bank is idle.
 
-A bank with both a fill write and a ready head alternates between them.
+A bank with both a fill write and a ready head alternates between them. On its fill turn the head
+waits whenever a fill for the bank is waiting, even if the fill arbiter grants another bank in
+that cycle. The head therefore never depends on the fill arbiter, at the cost of an occasional
+idle bank cycle while fills are pending.
 
 Slot data is taken in the cycle the slot port is granted, into the SRAM write register, the merge
 register or the line store. ``o_slot_release`` is the registered grant, so every slot is released

@@ -89,6 +89,7 @@ module awl_data
   logic [DATA_BANKS-1:0][BANK_Q_CNT_W-1:0] bank_count;
   logic [DATA_BANKS-1:0] bank_pop;
   bank_cmd_t [DATA_BANKS-1:0] bank_head;
+  logic [DATA_BANKS-1:0] bank_fill_wait;
   logic [DATA_BANKS-1:0] bank_fill_ok;
   logic [DATA_BANKS-1:0] bank_fill_gnt;
   logic [DATA_BANKS-1:0] bank_slot_req;
@@ -114,8 +115,6 @@ module awl_data
   logic [SLOT_USERS-1:0] slot_gnt;
   logic [SLOT_USER_W-1:0] slot_gnt_idx;
   logic slot_any;
-  logic [CHECK_BITS-1:0] slot_check;
-  logic [ROW_BITS-1:0] slot_wdata;
   logic release_r;
   cls_e release_cls_r;
   logic [SLOT_W-1:0] release_slot_r;
@@ -162,8 +161,6 @@ module awl_data
   logic [DATA_BANK_W-1:0] fill_wr_bank;
   logic [ROW_W-1:0] fill_wr_row;
   logic [LINE_BITS-1:0] fill_wr_data;
-  logic [CHECK_BITS-1:0] fill_check;
-  logic [ROW_BITS-1:0] fill_wdata;
   logic fill_rd_valid;
   logic [LINE_BITS-1:0] fill_rd_data;
   logic [SRC_W-1:0] fill_rd_src;
@@ -237,15 +234,15 @@ module awl_data
         .o_count       (bank_count[bank]),
         .o_pop         (bank_pop[bank]),
         .o_head        (bank_head[bank]),
+        .i_fill_wait   (bank_fill_wait[bank]),
         .o_fill_ok     (bank_fill_ok[bank]),
         .i_fill_gnt    (bank_fill_gnt[bank]),
         .i_fill_row    (fill_wr_row),
-        .i_fill_wdata  (fill_wdata),
+        .i_fill_data   (fill_wr_data),
         .o_slot_req    (bank_slot_req[bank]),
         .i_slot_gnt    (slot_gnt[bank]),
         .i_slot_data   (i_slot_rd_data),
         .i_slot_be     (i_slot_rd_be),
-        .i_slot_wdata  (slot_wdata),
         .o_store_req   (bank_store_req[bank]),
         .i_store_gnt   (bank_store_gnt[bank]),
         .o_fwd_req     (bank_fwd_req[bank]),
@@ -295,13 +292,6 @@ module awl_data
       end
     end
   end
-
-  awl_data_ecc_enc u_slot_enc (
-      .i_data (i_slot_rd_data),
-      .o_check(slot_check)
-  );
-
-  assign slot_wdata = {slot_check, i_slot_rd_data};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -481,6 +471,7 @@ module awl_data
       .o_closed_trk  (o_fill_closed_trk),
       .i_bank_count  (bank_count),
       .i_bank_pop    (bank_pop),
+      .o_bank_wait   (bank_fill_wait),
       .i_bank_fill_ok(bank_fill_ok),
       .o_wr_valid    (fill_wr_valid),
       .o_wr_bank     (fill_wr_bank),
@@ -493,13 +484,6 @@ module awl_data
       .o_rd_err      (fill_rd_err),
       .i_rd_take     (fill_rd_take)
   );
-
-  awl_data_ecc_enc u_fill_enc (
-      .i_data (fill_wr_data),
-      .o_check(fill_check)
-  );
-
-  assign fill_wdata = {fill_check, fill_wr_data};
 
   always_comb begin
     bank_fill_gnt = '0;

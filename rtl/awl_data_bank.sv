@@ -20,15 +20,15 @@ module awl_data_bank
     output bank_cmd_t                    o_head,
 
     // ISSUE
+    input  logic                  i_fill_wait,
     output logic                  o_fill_ok,
     input  logic                  i_fill_gnt,
     input  logic [     ROW_W-1:0] i_fill_row,
-    input  logic [  ROW_BITS-1:0] i_fill_wdata,
+    input  logic [ LINE_BITS-1:0] i_fill_data,
     output logic                  o_slot_req,
     input  logic                  i_slot_gnt,
     input  logic [ LINE_BITS-1:0] i_slot_data,
     input  logic [LINE_BYTES-1:0] i_slot_be,
-    input  logic [  ROW_BITS-1:0] i_slot_wdata,
     output logic                  o_store_req,
     input  logic                  i_store_gnt,
     output logic                  o_fwd_req,
@@ -78,7 +78,10 @@ module awl_data_bank
   logic [BANK_Q_CNT_W-1:0] free_nxt;
   logic [BANK_Q_CNT_W-1:0] pushes;
   logic [Q_PTR_W-1:0] second_ptr;
+  logic [Q_PTR_W-1:0] after_ptr;
   bank_cmd_t head;
+  bank_cmd_t head_stay;
+  bank_cmd_t head_after;
   logic head_valid;
 
   // BANK STATE
@@ -100,14 +103,23 @@ module awl_data_bank
   logic ram_we_nxt;
   logic [RAM_ADDR_W-1:0] ram_addr_r;
   logic [RAM_ADDR_W-1:0] ram_addr_nxt;
-  logic [ROW_BITS-1:0] ram_wdata_r;
-  logic [ROW_BITS-1:0] ram_wdata_nxt;
+  logic [LINE_BITS-1:0] ram_data_r;
+  logic [LINE_BITS-1:0] ram_data_nxt;
+  logic [LINE_BYTES-1:0] ram_be_r;  // partial write byte enables, parked until the merge
+  logic [LINE_BYTES-1:0] ram_be_nxt;
+  logic [WORDS-1:0] ram_poison_r;
+  logic [WORDS-1:0] ram_poison_nxt;
+  logic [1:0] ram_flip_r;
+  logic [1:0] ram_flip_nxt;
+  logic [CHECK_BITS-1:0] ram_check;
+  logic [CHECK_BITS-1:0] poison_mask;
+  logic [ROW_BITS-1:0] ram_wdata;
   logic [ROW_BITS-1:0] ram_rdata;
 
   // READ PIPELINE
   logic [READ_STAGES-1:0] stage_valid_r;
   bank_cmd_t [READ_STAGES-1:0] stage_cmd_r;
-  logic [RSP_CNT_W:0] rsp_inflight;
+  logic [RSP_CNT_W-1:0] rsp_used_r;  // results queued or in the read pipeline
   logic [RSP_CNT_W-1:0] rsp_count;
   logic rsp_room;
   logic rsp_full;
@@ -125,8 +137,7 @@ module awl_data_bank
   logic [LINE_BITS-1:0] merge_data;
   logic [LINE_BYTES-1:0] merge_be;
   logic [LINE_BITS-1:0] merged_data;
-  logic [CHECK_BITS-1:0] merged_check;
-  logic [CHECK_BITS-1:0] poison_mask;
+  logic [WORDS-1:0] merged_poison;
 
   // ECC EVENTS
   logic ecc_corr_r;
@@ -134,10 +145,10 @@ module awl_data_bank
   logic [LINE_W-1:0] ecc_line_r;
 
   // QUEUE POINTERS
-  assign head = queue_r[rd_ptr_r];
   assign head_valid = (count_r != '0);
   assign pushes = BANK_Q_CNT_W'(i_push_first) + BANK_Q_CNT_W'(i_push_second);
   assign second_ptr = i_push_first ? wr_ptr_r + 1'b1 : wr_ptr_r;
+  assign after_ptr = rd_ptr_r + 1'b1;
 
   always_comb begin
     wr_ptr_nxt = wr_ptr_r + Q_PTR_W'(pushes);
@@ -169,28 +180,55 @@ module awl_data_bank
     end
   end
 
+  // HEAD REGISTER
+  // The head is kept in flops, so the issue logic does not start behind the read pointer mux.
+  // Both possible next heads are formed ahead of the pop, with a push bypass for an entry that
+  // is written in this cycle.
+  always_comb begin
+    head_stay = queue_r[rd_ptr_r];
+    if (i_push_second && second_ptr == rd_ptr_r) begin
+      head_stay = i_cmd_second;
+    end
+    if (i_push_first && wr_ptr_r == rd_ptr_r) begin
+      head_stay = i_cmd_first;
+    end
+
+    head_after = queue_r[after_ptr];
+    if (i_push_second && second_ptr == after_ptr) begin
+      head_after = i_cmd_second;
+    end
+    if (i_push_first && wr_ptr_r == after_ptr) begin
+      head_after = i_cmd_first;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    head <= o_pop ? head_after : head_stay;
+  end
+
   assign o_free  = free_r;
   assign o_count = count_r;
   assign o_head  = head;
 
   // ISSUE CHOICE
   // A fill write and the queue head take turns when both are ready. Forwards leave the queue
-  // without touching the SRAM.
-  always_comb begin
-    rsp_inflight = '0;
-    for (int stage = 0; stage < READ_STAGES; stage++) begin
-      if (stage_valid_r[stage] && stage_cmd_r[stage].kind == CMD_RD_RSP) begin
-        rsp_inflight = rsp_inflight + 1'b1;
-      end
+  // without touching the SRAM. The head waits on its fill turn whenever a fill for this bank is
+  // waiting, even if the fill arbiter grants another bank, so the head never waits on that
+  // arbiter.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_used_r <= '0;
+    end else begin
+      rsp_used_r <= rsp_used_r + RSP_CNT_W'(issue_rsp) - RSP_CNT_W'(i_rsp_pop);
     end
   end
 
-  assign rsp_room = ({1'b0, rsp_count} + rsp_inflight) < (RSP_CNT_W + 1)'(RSP_DEPTH);
+  assign rsp_room = rsp_used_r < RSP_CNT_W'(RSP_DEPTH);
   assign idle = !gap_r && !merge_hold_r;
   assign head_ram_ready = head_valid && (head.kind != CMD_FWD) &&
       (head.kind != CMD_RD_RSP || rsp_room);
   assign o_fill_ok = idle && (prefer_fill_r || !head_ram_ready);
-  assign ram_turn = idle && !i_fill_gnt && head_valid;
+  assign ram_turn = idle && head_valid && !(prefer_fill_r && i_fill_wait);
 
   assign o_slot_req = ram_turn && (head.kind == CMD_WR_FULL || head.kind == CMD_WR_PART);
   assign o_store_req = ram_turn && (head.kind == CMD_RD_WB);
@@ -206,36 +244,42 @@ module awl_data_bank
   assign o_wr_now = merge_now || i_fill_gnt || (issue_head && head.kind == CMD_WR_FULL);
 
   // SRAM REQUEST
-  // The request is registered so that the macro sees flop outputs. A partial write parks its slot
-  // data and byte enables in the write data register until its merge, because the bank is held
-  // and nothing else writes the register meanwhile.
+  // The write is registered as raw data, poison flags and the injection flip, and the check bits
+  // are encoded after the register. This keeps the encoder off the slot, fill and merge paths,
+  // which arrive late. A partial write parks its slot data and byte enables in the same register
+  // until its merge, because the bank is held and nothing else writes it meanwhile.
   always_comb begin
     ram_en_nxt = 1'b0;
     ram_we_nxt = 1'b0;
     ram_addr_nxt = ram_addr_r;
-    ram_wdata_nxt = ram_wdata_r;
+    ram_data_nxt = ram_data_r;
+    ram_be_nxt = ram_be_r;
+    ram_poison_nxt = '0;
+    ram_flip_nxt = '0;
 
     if (merge_now) begin
       ram_en_nxt = 1'b1;
       ram_we_nxt = 1'b1;
       ram_addr_nxt = RAM_ADDR_W'(last_cmd.row);
-      ram_wdata_nxt = {merged_check ^ poison_mask, merged_data};
-      ram_wdata_nxt[1:0] = ram_wdata_nxt[1:0] ^ i_inj_flip;
+      ram_data_nxt = merged_data;
+      ram_poison_nxt = merged_poison;
+      ram_flip_nxt = i_inj_flip;
     end else if (i_fill_gnt) begin
-      ram_en_nxt = 1'b1;
-      ram_we_nxt = 1'b1;
+      ram_en_nxt   = 1'b1;
+      ram_we_nxt   = 1'b1;
       ram_addr_nxt = RAM_ADDR_W'(i_fill_row);
-      ram_wdata_nxt = i_fill_wdata;
-      ram_wdata_nxt[1:0] = ram_wdata_nxt[1:0] ^ i_inj_flip;
+      ram_data_nxt = i_fill_data;
+      ram_flip_nxt = i_inj_flip;
     end else if (issue_head) begin
       ram_en_nxt   = 1'b1;
       ram_addr_nxt = RAM_ADDR_W'(head.row);
       if (head.kind == CMD_WR_FULL) begin
-        ram_we_nxt = 1'b1;
-        ram_wdata_nxt = i_slot_wdata;
-        ram_wdata_nxt[1:0] = ram_wdata_nxt[1:0] ^ i_inj_flip;
+        ram_we_nxt   = 1'b1;
+        ram_data_nxt = i_slot_data;
+        ram_flip_nxt = i_inj_flip;
       end else if (head.kind == CMD_WR_PART) begin
-        ram_wdata_nxt = {i_slot_be, i_slot_data};
+        ram_data_nxt = i_slot_data;
+        ram_be_nxt   = i_slot_be;
       end
     end
   end
@@ -265,8 +309,25 @@ module awl_data_bank
   end
 
   always_ff @(posedge i_clk) begin
-    ram_addr_r  <= ram_addr_nxt;
-    ram_wdata_r <= ram_wdata_nxt;
+    ram_addr_r   <= ram_addr_nxt;
+    ram_data_r   <= ram_data_nxt;
+    ram_be_r     <= ram_be_nxt;
+    ram_poison_r <= ram_poison_nxt;
+    ram_flip_r   <= ram_flip_nxt;
+  end
+
+  // WRITE ENCODE
+  awl_data_ecc_enc u_enc (
+      .i_data (ram_data_r),
+      .o_check(ram_check)
+  );
+
+  always_comb begin
+    for (int word = 0; word < WORDS; word++) begin
+      poison_mask[word*CHECK_W+:CHECK_W] = ram_poison_r[word] ? SECDED_POISON : '0;
+    end
+    ram_wdata = {ram_check ^ poison_mask, ram_data_r};
+    ram_wdata[1:0] = ram_wdata[1:0] ^ ram_flip_r;
   end
 
   awl_ram_sp #(
@@ -277,7 +338,7 @@ module awl_data_bank
       .i_en   (ram_en_r),
       .i_we   (ram_we_r),
       .i_addr (ram_addr_r),
-      .i_wdata(ram_wdata_r),
+      .i_wdata(ram_wdata),
       .o_rdata(ram_rdata)
   );
 
@@ -304,8 +365,8 @@ module awl_data_bank
   // MERGE
   // A word that held a double-bit error keeps an uncorrectable check pattern unless the write
   // replaces all of its bytes, so the error is never hidden behind fresh check bits.
-  assign merge_data = ram_wdata_r[LINE_BITS-1:0];
-  assign merge_be   = ram_wdata_r[LINE_BITS+:LINE_BYTES];
+  assign merge_data = ram_data_r;
+  assign merge_be   = ram_be_r;
 
   always_comb begin
     for (int byte_idx = 0; byte_idx < LINE_BYTES; byte_idx++) begin
@@ -314,17 +375,9 @@ module awl_data_bank
     end
   end
 
-  awl_data_ecc_enc u_merge_enc (
-      .i_data (merged_data),
-      .o_check(merged_check)
-  );
-
   always_comb begin
     for (int word = 0; word < WORDS; word++) begin
-      poison_mask[word*CHECK_W+:CHECK_W] = '0;
-      if (dec_double[word] && !(&merge_be[word*(WORD_W/8)+:(WORD_W/8)])) begin
-        poison_mask[word*CHECK_W+:CHECK_W] = SECDED_POISON;
-      end
+      merged_poison[word] = dec_double[word] && !(&merge_be[word*(WORD_W/8)+:(WORD_W/8)]);
     end
   end
 
@@ -425,6 +478,18 @@ module awl_data_bank
   endproperty
   assert property (p_sram_spacing)
   else $error("awl_data_bank: SRAM accessed in consecutive cycles");
+
+  property p_rsp_used;
+    @(posedge i_clk) disable iff (!i_rst_n) rsp_used_r >= rsp_count;
+  endproperty
+  assert property (p_rsp_used)
+  else $error("awl_data_bank: read result count below the FIFO count");
+
+  property p_fill_wait;
+    @(posedge i_clk) disable iff (!i_rst_n) i_fill_gnt |-> i_fill_wait;
+  endproperty
+  assert property (p_fill_wait)
+  else $error("awl_data_bank: fill write granted without a waiting fill");
 
   property p_rsp_room;
     @(posedge i_clk) disable iff (!i_rst_n) rsp_push |-> (!rsp_full || i_rsp_pop);

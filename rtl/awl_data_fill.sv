@@ -25,6 +25,7 @@ module awl_data_fill
     // BANK WRITES
     input  logic [ DATA_BANKS-1:0][BANK_Q_CNT_W-1:0] i_bank_count,
     input  logic [ DATA_BANKS-1:0]                   i_bank_pop,
+    output logic [ DATA_BANKS-1:0]                   o_bank_wait,
     input  logic [ DATA_BANKS-1:0]                   i_bank_fill_ok,
     output logic                                     o_wr_valid,
     output logic [DATA_BANK_W-1:0]                   o_wr_bank,
@@ -66,6 +67,7 @@ module awl_data_fill
   logic [DATA_BANK_W-1:0] accept_bank;
 
   // BANK WRITE ARBITRATION
+  logic [FILL_BUFS-1:0] wr_ready;
   logic [FILL_BUFS-1:0] wr_cand;
   logic [FILL_BUFS-1:0] wr_gnt;
   logic [BUF_W-1:0] wr_idx;
@@ -92,10 +94,15 @@ module awl_data_fill
   assign accept = i_fill_valid && o_fill_ready;
 
   // BANK WRITE
+  // The waiting flags come from flops only, because each bank uses them to hold its head.
   always_comb begin
+    o_bank_wait = '0;
     for (int buffer = 0; buffer < FILL_BUFS; buffer++) begin
-      wr_cand[buffer] = cmd_valid_r[buffer] && wr_pend_r[buffer] && (older_r[buffer] == '0) &&
-          i_bank_fill_ok[bank_r[buffer]];
+      wr_ready[buffer] = cmd_valid_r[buffer] && wr_pend_r[buffer] && (older_r[buffer] == '0);
+      wr_cand[buffer]  = wr_ready[buffer] && i_bank_fill_ok[bank_r[buffer]];
+      if (wr_ready[buffer]) begin
+        o_bank_wait[bank_r[buffer]] = 1'b1;
+      end
     end
   end
 
