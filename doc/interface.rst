@@ -441,7 +441,8 @@ Where requests meet
      - sleeps until the tracker closes, then hits
    * - read to a line whose evicted dirty copy is in the write-back buffer (full line)
      - answered from the write-back buffer without allocation, as long as that entry's B has not
-       arrived. After its B, the read sleeps until the entry is freed and then misses normally.
+       arrived. After its B the entry takes no new forward, and the read misses with a tracker
+       whose AXI read waits until the entry is freed.
    * - read to a line with a partial write-around in the write-back buffer
      - a tracker is allocated, and its AXI read waits until that entry's B has arrived
    * - write or stash to a line in the write-back buffer
@@ -763,7 +764,8 @@ Trackers, write-back entries and memory (``awl_mshr``, ``awl_axi``)
 
 - Search: ``i_lk_line``/``i_lk_set`` in P1, results registered for P2. ``o_lk_trk_mergeable``
   means the tracker is open, not sealed and has fewer than four readers. ``o_lk_wb_fwd_ok`` means a
-  full-line entry whose B has not arrived. ``o_lk_held_ways`` are the ways of the set held by open
+  full-line entry whose B has not arrived. A read that finds an entry without ``o_lk_wb_fwd_ok``
+  allocates a tracker with ``trk_wait_wb``, which sends its AR once the entry is freed. ``o_lk_held_ways`` are the ways of the set held by open
   trackers.
 - ``o_trk_free``, ``o_wb_free``, ``o_trk_sealed`` are registered state vectors.
 - A tracker is sealed when its fill has arrived (``i_fill_done_valid``), and closes on

@@ -632,10 +632,14 @@ module awl_ref_model
         fail("cache contents", $sformatf(
              "miss allocated for line %h, valid in way %0d of set %0d", line, cached, set));
       if (c.trk_wait_wb) begin
+        // A full-line entry takes no forward after its B, so a read then waits for it to free.
         if (int'(c.wb_ref) >= WB_ENTRIES || !wbx[c.wb_ref].valid || wbx[c.wb_ref].line != line ||
-            wbx[c.wb_ref].kind != WB_AROUND)
+            (wbx[c.wb_ref].kind != WB_AROUND && !wbx[c.wb_ref].b_seen))
           fail("write-back", $sformatf(
-               "read of %h waits on entry %0d, not a write-around of it", line, c.wb_ref));
+               "read of %h waits on entry %0d, neither a write-around of it nor past its B",
+               line,
+               c.wb_ref
+               ));
       end else begin
         for (int e = 0; e < WB_ENTRIES; e++) begin
           if (wbx[e].valid && wbx[e].line == line && !wbx[e].b_seen && wbx[e].kind != WB_AROUND &&
