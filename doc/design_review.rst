@@ -94,7 +94,8 @@ every finding is in the specification (the slice interface document) and in the 
      - Reads keep hitting a full-line write-back entry, so its forward count never reaches zero
        and a write to the line sleeps forever.
      - livelock
-     - After its B an entry takes no new forwards. Later reads sleep until it is freed.
+     - After its B an entry takes no new forwards. A later read gets a tracker whose AXI read
+       waits until the entry is freed.
      - test ``r3_poll_wb``
    * - R4
      - A request returned for want of a tracker or write-back entry loses every freed one to

@@ -376,7 +376,8 @@ A stash is a write on the stash port. What it does depends on the stash mode reg
      - as LLC only, then a hint if ``i_sreq_hint``
      - written to memory, no allocation, no hint
 
-A full-line stash miss whose partition is at or over its maximum occupancy (whatever its enforcement
+A stash takes the stash mode in force in the cycle it is accepted, so a mode change applies to
+stashes accepted after it. A full-line stash miss whose partition is at or over its maximum occupancy (whatever its enforcement
 mode) is written through to memory without allocating, and sends no hint. A stash allocation
 follows its partition's way mask and quota but ignores the partition's no-allocate policy.
 
@@ -438,7 +439,8 @@ Where requests meet
      - merged into the line's tracker, up to four reads. A fifth read sleeps until the tracker
        closes and then hits.
    * - write to a line with a miss in flight
-     - sleeps until the tracker closes, then hits
+     - sleeps until the tracker closes, then hits the installed line, or misses when the read did
+       not allocate
    * - read to a line whose evicted dirty copy is in the write-back buffer (full line)
      - answered from the write-back buffer without allocation, as long as that entry's B has not
        arrived. After its B the entry takes no new forward, and the read misses with a tracker
@@ -698,6 +700,11 @@ Issue rules (``awl_ingress``)
 - Classes RD, WB, ST and MT share the pipeline by weighted round robin with weights from
   ``ARB_WEIGHT`` (a weight of 0 counts as 1). Class IN has priority over all.
 - Within a class, woken entries go oldest first, ahead of entries that have never issued.
+- An entry is not issued while an older entry of any class that was returned for its line
+  (``RET_LINE_BUSY``) still waits, asleep or woken and not yet replayed, and an entry that misses
+  in a set is not issued while an older entry returned with ``RET_SET_FULL`` for that set still
+  waits. Without these two rules a younger read can take the line's new tracker or the set's freed
+  way at every close, and the older request can starve (the protocol models show both cases).
 - An entry that has been eligible for 128 cycles without issue becomes urgent. Urgent entries go
   oldest first, ahead of the weighted round robin, so every RD, WB, ST and MT entry issues within
   ``128 + N - 1`` eligible cycles, ``N`` being the sum of the RD, WB and ST credits and
