@@ -1049,6 +1049,15 @@ module tb_top;
   `include "perf_stream_miss.svh"
   `include "perf_isolation.svh"
   `include "registers.svh"
+  `include "cex_class_order.svh"
+  `include "cex_late_forward.svh"
+  `include "cex_reserve.svh"
+  `include "cex_line_order.svh"
+  `include "cex_set_order.svh"
+  `include "cex_wake_from_issue.svh"
+  `include "cex_reserve_counts_p4.svh"
+  `include "cex_window.svh"
+  `include "cex_window_depth.svh"
   /* verilator lint_on UNUSEDSIGNAL */
 
   initial begin
@@ -1064,7 +1073,7 @@ module tb_top;
     reset_dut(8);
     wait_ready();
     test_go = 1'b1;
-    if (!(test_name inside {"smoke_paths", "reset_mid_traffic", "reset_first_cycle", "random_traffic", "corner_set_all_held", "corner_wb_read_race", "corner_read_wb_buffer", "corner_stash_evict", "corner_mask_shrink", "corner_same_set_pairs", "corner_credit_cycling", "corner_last_resource", "corner_fill_interleave", "corner_ecc_poison", "review_part_full_wb_full", "review_poll_wb_line", "review_maint_clean_done", "credits_classes", "stash_modes", "axi_errors", "perf_read_hits", "perf_stream_miss", "perf_isolation", "registers"}))
+    if (!(test_name inside {"smoke_paths", "reset_mid_traffic", "reset_first_cycle", "random_traffic", "corner_set_all_held", "corner_wb_read_race", "corner_read_wb_buffer", "corner_stash_evict", "corner_mask_shrink", "corner_same_set_pairs", "corner_credit_cycling", "corner_last_resource", "corner_fill_interleave", "corner_ecc_poison", "review_part_full_wb_full", "review_poll_wb_line", "review_maint_clean_done", "credits_classes", "stash_modes", "axi_errors", "perf_read_hits", "perf_stream_miss", "perf_isolation", "registers", "cex_class_order", "cex_late_forward", "cex_reserve", "cex_line_order", "cex_set_order", "cex_wake_from_issue", "cex_reserve_counts_p4", "cex_window", "cex_window_depth"}))
       end_test($sformatf("unknown test %s", test_name));
   end
 
@@ -1259,6 +1268,78 @@ module tb_top;
     wait (test_go);
     if (test_name == "registers") begin
       test_registers();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "cex_class_order") begin
+      test_cex_class_order();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "cex_late_forward") begin
+      test_cex_late_forward();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "cex_reserve") begin
+      test_cex_reserve();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "cex_line_order") begin
+      test_cex_line_order();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "cex_set_order") begin
+      test_cex_set_order();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "cex_wake_from_issue") begin
+      test_cex_wake_from_issue();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "cex_reserve_counts_p4") begin
+      test_cex_reserve_counts_p4();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "cex_window") begin
+      test_cex_window();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "cex_window_depth") begin
+      test_cex_window_depth();
       end_test();
     end
   end
