@@ -1,0 +1,265 @@
+=====================
+Tag pipeline notes
+=====================
+
+``awl_tagpipe`` makes one lookup decision per cycle for every operation that the slice serves. It
+holds the tag array in four one-port banks, picks victims by tier and 2-bit RRIP, reserves the
+trackers, write-back entries and data bank slots that a decision needs, and sends the decision to
+every other unit as one ``commit_t`` record. The behaviour seen by the other units is fixed in the
+slice interface document (sections "Pipeline", "Reservation and return", "Commit record", "Tag row
+format", "Partitions" and "Victim choice"). This note covers how the unit is built and the rules
+that it adds.
+
+Stages
+======
+
+The pipeline never stalls. An operation issued in cycle ``c`` commits in cycle ``c + 4``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - P0
+     - set and tag bank from ``op.line``, bank read, ``o_part_pid``
+   * - P1
+     - tag RAM access, partition entry registered, search launched on ``o_lk_*``, the bank's row
+       write buffer searched for the set
+   * - P2
+     - row out (the buffered row when the buffer held the set), per-way tag compare, parity check
+       and tier code, range compare of ``op.way`` and of ``op.line`` for maintenance,
+       ``o_stash_pid``, set compares against the operations ahead
+   * - P3
+     - forwarding, outcome, candidate ways, one victim pick, reservation, new row
+   * - P4
+     - ``o_commit``, row write into the bank or its buffer, replay check of merges and forwards
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``awl_tagpipe.sv``
+     - stage registers, tag banks, initialization walk, forwarding window, commit output
+   * - ``awl_tagpipe_wbuf.sv``
+     - row write buffer of one bank and its RAM port
+   * - ``awl_tagpipe_keys.sv``
+     - P2 per-way compare, parity and tier
+   * - ``awl_tagpipe_decide.sv``
+     - P3 forwarding, decision and new row
+   * - ``awl_tagpipe_pick.sv``
+     - maximum of the candidate scores, lowest way on a tie, as a balanced tree
+   * - ``awl_tagpipe_first.sv``
+     - lowest set bit of a vector and a flag for two or more, as a balanced tree
+
+Tag banks
+=========
+
+Each bank is an ``awl_ram_sp`` of ``SETS / 4`` rows (two rows at ``SETS = 4``) holding the whole
+row of a set, ``WAYS x (TAG_W + 11)`` bits. In one cycle a bank is read, or written, or idle.
+
+Row writes come from P4 and go through the bank's row write buffer, which holds two rows:
+
+- A row write to a bank that is not read in that cycle goes straight to the RAM, and a buffered
+  copy of the same row is dropped because it is older.
+- A row write to a bank that is read in that cycle goes into the buffer. A buffered copy of the
+  same row is overwritten, so the buffer never holds a row twice.
+- In a cycle with neither a read nor a row write, the bank writes one buffered row.
+- A row that did not change is not written.
+
+A read launched in P0 looks in the buffer in P1, and the buffered row replaces the RAM data in P2.
+The buffer state seen in P1 holds every row committed before the read that had not yet reached the
+RAM. Rows committed from the read cycle on are in the forwarding window.
+
+``o_tag_bank_busy[b]`` is set while the buffer of bank ``b`` holds a row. ``o_tag_bank_stall[b]``
+is set when the buffered rows plus a row write from P4 to that bank exceed two, that is when a read
+of the bank in this cycle would leave no room. Both are decodes of registers, so ``awl_ingress``
+can use them in the cycle of issue.
+
+Initialization
+--------------
+
+After reset every bank writes an invalid row at every address, one address per cycle, all four
+banks in parallel. ``o_init_done`` rises after ``SETS / 4`` cycles. An invalid way is stored as
+tag 0, valid 0, dirty 0, owner 0, RRPV 3, so both of its parity bits are 0. Every way that is
+dropped later (invalidate, fill error, parity repair) is written the same way.
+
+Forwarding
+==========
+
+The window holds the operation in P4 and the three that committed after it (P5 to P7), each with
+its full new row, its per-way tier codes and parity flags, the ways whose tag it changed, the way
+it allocated and whether a tracker now holds that way, whether its own line lies in the
+maintenance range, and the tracker and write-back entry it took. P2 compares its set with the
+operations that will be in P4 to P7 one cycle later, so P3 only selects.
+
+P3 takes the row of the newest window entry of the same set. Every entry is usable, also that of
+an operation that was returned, because such an entry carries the row it forwarded. The tag match
+from P2 is cleared for every way whose tag a same-set entry replaced or dropped. The operations in
+the window never touch the line of the operation in P3, because of the same-line issue rule, so no
+new match can appear. Held ways are the search result plus the ways allocated with a tracker by
+same-set window entries.
+
+For a maintenance operation the range compare of the way comes from P2, unless a same-set window
+entry allocated that way, in which case the allocating operation's own range bit is used.
+
+Decision
+========
+
+The outcomes are those of the slice interface document. The unit adds these rules.
+
+- A row in which a way has a parity error is repaired first: the lowest such way is dropped, the
+  operation is returned with ``RET_REPLAY`` and ``par_repair``, and it does nothing else.
+- Otherwise the first return reason that applies is taken in this order: ``RET_LINE_BUSY``,
+  ``RET_REPLAY``, ``RET_SET_FULL``, ``RET_TRK_FULL``, ``RET_WB_FULL``, ``RET_BANK_FULL``.
+- A merge or forward is replayed in P3 when a commit in P4 to P6 took its tracker or write-back
+  entry, and in P4 when ``i_trk_sealed[trk]``, ``i_trk_free[trk]`` or ``i_wb_free[wb_ref]`` is
+  set. The commit in P7 is left out because the search already saw it, and the entry that it took
+  for a dirty victim is the right one for a read of that victim's line.
+- A maintenance operation on a held way is returned with ``RET_LINE_BUSY`` whether or not the way
+  matches.
+- Mode 3 of a partition entry is enforced as quota.
+
+Reservation
+-----------
+
+The lowest free tracker and write-back entry are taken from ``i_trk_free`` and ``i_wb_free`` less
+the one that P4 takes. A reservation held by another entry makes the operation need two free. Bank
+slots are counted per data bank from ``i_bank_q_free`` less the commands of the P4 commit to the
+same bank. These commands take a slot each: ``bank_rd_wb``, ``bank_rd_rsp``, ``bank_wr_full``,
+``bank_wr_part`` and ``wb_fwd``. An operation needs at most two.
+
+The vectors are used as they arrive. We rely on the free and sealed vectors of ``awl_mshr`` and on
+``o_bank_q_free`` of ``awl_data`` reflecting a commit of cycle ``c`` from cycle ``c + 1``.
+
+Victim and row change
+---------------------
+
+Each way has a 4-bit score, ``{3 - tier, RRPV}``. Invalid ways have tier 0, and their RRPV counts
+as 3, so they win. The pick takes the highest score among the candidates and the lowest way on a
+tie. The candidates other than the victim are aged by ``3 - RRPV(victim)``, saturating at 3.
+Maintenance operations never change RRPV.
+
+Parity injection flips the stored tag parity bit of the way that is hit or allocated, in the first
+row write of an operation that hits or allocates after ``i_inj_parity`` rises.
+``o_inj_parity_done`` pulses with that commit. A second injection is not taken until
+``i_inj_parity`` has fallen.
+
+Assertions
+==========
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Checks
+   * - ``p_issue_after_init``
+     - no operation during the initialization walk
+   * - ``p_one_commit_per_issue``, ``p_no_commit_without_issue``
+     - one commit four cycles after each issue, and none otherwise
+   * - ``p_return_has_no_effect``
+     - a returned operation has no action and no row write, a parity repair apart
+   * - ``p_repair_drops_one_way``
+     - a parity repair changes exactly the way it reports
+   * - ``p_alloc_in_candidates``
+     - an allocation is within the candidate ways
+   * - ``p_one_tracker_per_way``
+     - no allocation into a set and way that an open tracker holds, from the unit's own record of
+       its allocations
+   * - ``p_row_is_forward_plus_change``
+     - the row written equals the forwarded row outside the ways this operation changed
+   * - ``p_way_in_range``
+     - maintenance and fill error ways exist
+   * - ``p_no_overflow``, ``p_one_copy_per_row``, ``p_no_access_in_init`` (``awl_tagpipe_wbuf``)
+     - the row write buffer never drops a write and never holds a row twice
+
+Unit testbench
+==============
+
+``dv/unit/tagpipe/run.sh`` builds ``awl_tagpipe_tb`` with Verilator in four configurations and
+runs each with random initial state. The testbench drives the issue port and stands in for the
+other units: trackers that seal and close after random delays and sometimes fail their fill
+(which sends ``OP_FILL_ERR``), write-back entries with random B and forward delays, data bank
+queues that drain at random, a constant partition table and constant partition flags. The issue
+emulation follows the issue rules of ``awl_ingress``, prefers banks that are not busy among 16
+waiting entries, never issues to a stalled bank, and raises the reservations as ``awl_ingress``
+does.
+
+A reference model of the tag array, written from the specification, computes the expected commit
+record of every operation from the rows of all earlier commits and the inputs that the operation
+saw, and compares every meaningful field. The held ways of the model are the search result plus
+the allocations of every commit since the search, not a window of fixed depth. At the end of each
+test the model rows are compared with ``g_bank[b].u_ram.mem`` and the occupancy from the commit
+records with the valid lines per owner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Configuration
+     - ``SETS``, ``WAYS``, ``TRACKERS``, ``WB_ENTRIES``
+     - Tests
+   * - ``small``
+     - 16, 4, 8, 4
+     - initialization, same-set pairs at distances 1 to 5 (write hit then miss, miss then miss,
+       miss then hit), the operation ahead taking the last write-back entry or tracker with a hit
+       right behind, all ways held, merges with a fifth reader and a seal under a merge, parity
+       injection, random traffic over 8 and 32 tags, random traffic on one tag bank
+   * - ``wide``
+     - 16, 16, 16, 8
+     - as ``small``
+   * - ``formal_size``
+     - 4, 4, 4, 4
+     - as ``small``
+   * - ``full``
+     - 2048, 16, 64, 16
+     - lookup rate for random, sequential and stride-4 streams of allocating read misses, random
+       traffic, random traffic on one tag bank
+
+The lookup rate is measured over 5,500 cycles after 500 cycles of warm-up. The data bank queues are
+kept empty in these three tests, because the rate of the data banks is not the subject, and the
+data bank issue rule of ``awl_ingress`` is therefore not applied.
+
+Results
+-------
+
+We ran ``dv/unit/tagpipe/run.sh`` with seed 1. All 78 tests passed: 24 in each of ``small``,
+``wide`` and ``formal_size``, and 6 in ``full``. The random tests of ``formal_size`` also passed
+with seeds 2 and 3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream (``full``)
+     - Lookups per cycle
+     - Cycles with a buffered row
+     - Cycles with a bank stall
+   * - random sets
+     - 1.000
+     - 1,852
+     - 0
+   * - sequential sets
+     - 1.000
+     - 368
+     - 0
+   * - stride-4 sets
+     - 1.000
+     - 344
+     - 0
+
+Each of the following faults, put one at a time into a copy of an earlier revision of the RTL
+(before the parity repair rule), made the ``small`` run fail: no forwarding, no use of the
+buffered row, no held ways from the window, no P4 take in the tracker pick, no match clear for
+replaced ways, no aging, no reservation rule, no bank stall, a pick that prefers the higher way on
+a tie.
+
+Known limits
+============
+
+- The ordering and replay rules of the unit have not been checked against a Murphi model of the
+  pipeline. None was available when the RTL was written.
+- P3 has not been synthesized or timed. Yosys reads the unit at full size and finds no latch,
+  loop or undriven net. The pick is a balanced tree, the keys are computed in P2
+  and the window set compares are made in P2, but the forwarding select, the candidate mask, the
+  pick, the reservation and the row rebuild are in one stage.
+- The window holds four full rows (2,688 bits at full size), and each row write buffer two rows,
+  so the unit holds about 11,000 bits of flops at full size.
