@@ -19,7 +19,7 @@ SV_SOURCES = $(shell find rtl dv syn -name '*.sv' -o -name '*.svh' | sort)
 
 export TMPDIR := /tmp
 
-.PHONY: all lint lint-filelist lint-format test test-prim elab model synth pnr clean
+.PHONY: all lint lint-filelist lint-format test test-prim elab mutants model synth pnr clean
 
 all: lint test elab
 
@@ -65,6 +65,12 @@ elab: $(RTL_F)
 	mkdir -p $(BUILD_DIR)/elab
 	yosys -q -l $(BUILD_DIR)/elab/elab.log -s scripts/elab.ys \
 		|| { tail -n 40 $(BUILD_DIR)/elab/elab.log; exit 1; }
+
+# MUTANTS
+MUTANT_JOBS ?= 4
+
+mutants:
+	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS)
 
 # PROTOCOL MODELS
 model:

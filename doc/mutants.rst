@@ -1,0 +1,165 @@
+===============
+Mutation checks
+===============
+
+We check that the tests notice real faults by planting 30 one-line faults in the RTL and running
+each against the test that should catch it. These are deliberate test faults. Each one is applied
+to its own copy of the tree under ``build/mutants/<id>/``, never to the working tree, and no fault
+is ever part of the shipped RTL.
+
+The faults are kept in one table, ``dv/mutants.tsv``, which ``scripts/mutants.py`` writes and
+reads. The table is committed before any of its rows is run. The old and new texts are whole
+lines without their indentation, and the script keeps the indentation when it applies a row. The
+option ``--table <file>``, given before the command, points the script at another table.
+
+Commands
+========
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Effect
+   * - ``python3 scripts/mutants.py count``
+     - prints the lines of logic of each unit and the shares they give
+   * - ``python3 scripts/mutants.py draw --unit <unit> [--seed <n>] [--test <script>]``
+     - adds rows until the unit holds its share, and writes only the table
+   * - ``python3 scripts/mutants.py run [--unit <unit>] [--timeout <s>] [--jobs <n>]``
+     - runs every live row (``make mutants``), updates the status column and prints a summary
+
+Shares
+======
+
+The 30 faults are shared among the eight units by their lines of logic, with at least one per
+unit, by largest remainder. A line of logic is a non-blank, non-comment line of
+``rtl/<unit>*.sv`` (packages excluded) that is not a declaration, a module port or parameter
+list, an instance header, a bare ``begin``/``end`` keyword line or part of the assertion block.
+Half of all 30 faults go into control lines and half into datapath lines. A unit with an odd
+share gives its extra row to control and datapath in turn, starting with control, in the order of the table below.
+
+The shares were fixed at the first draw from the counts below and are held in the script, so
+that a unit drawn later takes exactly its share.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines of logic
+     - Control rows
+     - Datapath rows
+   * - ``awl_ingress``
+     - 630
+     - 3
+     - 3
+   * - ``awl_tagpipe``
+     - 632
+     - 3
+     - 3
+   * - ``awl_mshr``
+     - 385
+     - 2
+     - 2
+   * - ``awl_data``
+     - 639
+     - 3
+     - 3
+   * - ``awl_part``
+     - 34
+     - 1
+     - 0
+   * - ``awl_stash``
+     - 45
+     - 0
+     - 1
+   * - ``awl_axi``
+     - 170
+     - 1
+     - 1
+   * - ``awl_cfg``
+     - 441
+     - 2
+     - 2
+
+A unit's rows are drawn in the landing in which its own tests first pass. ``awl_tagpipe``,
+``awl_mshr``, ``awl_data`` and ``awl_cfg`` have unit testbenches that pass and have been drawn. The
+other four units have no testbench of their own and are not drawn yet.
+
+A line is control if it starts an ``if``, ``case`` or ``for``, steps a counter, or assigns or
+connects a signal whose name, read from its end, names a control word (valid, ready, state,
+count, credit, grant, request, full, empty, pointer, done, error and the like) before a data word
+(data, address, row, line, tag, mask, index and the like). Write strobes (``wr_*``, ``rd_*``) are
+control. Every other line is datapath, and a continued statement keeps the kind of its first line.
+
+Drawing
+=======
+
+Every pick is made by ``shuf -n 1`` with a ``--random-source`` file of SHA-256 blocks computed
+from the seed in the row and the row's own label, so a draw repeats exactly from the same tree.
+For each row we pick, in order:
+
+#. a line among the unit's lines of logic of the row's kind that carry at least one operator and
+   hold no live row,
+#. an operator among those that apply to that line,
+#. one place on the line, if the operator applies at several.
+
+The operators are:
+
+* ``==`` to ``!=``, and ``!=`` to ``==``
+* ``&&`` to ``||``, and ``||`` to ``&&``
+* ``<`` to ``<=``, and ``>`` to ``>=`` (relational only)
+* ``+`` to ``-``
+* ``1'b1`` to ``1'b0``, and ``1'b0`` to ``1'b1``
+* drop a negation (``!x`` to ``x``)
+* invert the condition of an ``if``
+* swap the two arms of a one-line ``?:``
+* drop the lowest set bit of a sized constant wider than one bit
+* off-by-one on an index (``[i]`` to ``[i + 1]``)
+
+A later draw only adds rows. A row leaves the count only with status ``no build`` or
+``line gone``, and the next draw for its unit then adds a replacement of the same kind.
+
+Running
+=======
+
+``run`` first runs each named test once on an unchanged copy, and stops with an error if one
+fails. Then, for each live row, it copies the tree, checks that the old text is still on its
+line, replaces the line, and runs the row's test there, ``--jobs`` rows at a time. No unit test
+script can run a single case, so the test of each row is the whole script.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status
+     - Meaning
+   * - ``killed``
+     - the test failed (a mismatch, an assertion or the testbench cycle limit)
+   * - ``survived``
+     - the test passed
+   * - ``no build``
+     - a Verilator build of the test produced no executable model
+   * - ``line gone``
+     - the old text is no longer on that line
+   * - ``timed out``
+     - the wall-clock limit (``--timeout``, default 1800 s) was reached
+   * - ``error``
+     - the test script is missing or stopped before any build
+   * - ``not run``
+     - drawn and never run
+
+A build error is never a kill, and neither is a time-out. ``run`` exits non-zero if any row is
+``timed out``, ``error``, or ``survived`` without a waiver. A survivor gets a new test, or is shown
+equivalent with eqy or mcy and waived. At most two rows may be waived, each with a note that starts
+with ``waived:`` and gives the reason.
+
+A row takes from about 45 s (``awl_data``, ``awl_cfg``) to several minutes (``awl_mshr``,
+``awl_tagpipe``) on two cores, because every row builds its unit testbench at two to four sizes.
+
+Table
+=====
+
+The status column holds the result of the last run of each row.
+
+.. csv-table::
+   :file: ../dv/mutants.tsv
+   :delim: tab
+   :header-rows: 1

@@ -1,0 +1,426 @@
+#!/usr/bin/env python3
+import argparse
+import csv
+import hashlib
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import threading
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv" / "mutants.tsv"
+WORK = ROOT / "build" / "mutants"
+COLUMNS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "seed",
+           "status", "note"]
+UNITS = ["awl_ingress", "awl_tagpipe", "awl_mshr", "awl_data", "awl_part", "awl_stash",
+         "awl_axi", "awl_cfg"]
+TOTAL = 30
+
+# Shares of the 30 as (control, datapath), fixed at the first draw from the lines of logic then
+# in the tree. Later draws take exactly these.
+SHARES = {
+    "awl_ingress": (3, 3),
+    "awl_tagpipe": (3, 3),
+    "awl_mshr": (2, 2),
+    "awl_data": (3, 3),
+    "awl_part": (1, 0),
+    "awl_stash": (0, 1),
+    "awl_axi": (1, 1),
+    "awl_cfg": (2, 2),
+}
+TESTS = {"awl_data": "dv/unit/data/run.sh", "awl_cfg": "dv/unit/cfg/run.sh",
+         "awl_mshr": "dv/unit/mshr/run.sh", "awl_tagpipe": "dv/unit/tagpipe/run.sh"}
+GONE = ("no build", "line gone")
+WAIVED = "waived:"
+
+# LINES OF LOGIC
+DECL_RE = re.compile(
+    r"(typedef|logic|wire|reg|bit|int|integer|localparam|parameter|genvar|import|function|task)\b"
+    r"|[\w:]+(\s*\[[^\]]*\])*\s+\w+(\s*\[[^\]]*\])*\s*(,\s*\w+)*;$")
+KEYWORDS = {"return", "assign", "begin", "end", "else", "default"}
+PORT_RE = re.compile(r".*\b(input|output|inout)\s")
+STRUCT_WORDS = {"begin", "end", "else", "endcase", "endgenerate", "generate", "endmodule",
+                "endfunction", "endtask", ")", ");", "default:"}
+STRUCT_RE = re.compile(r"\.[A-Z][A-Z0-9_]*\s*\(|(always_ff|always_comb|always_latch)\b|`"
+                       r"|\w+\s*#\($|\w+\s+\w+\s*\($|\)\s*\w+\s*\($")
+CONTROL_WORDS = set("""valid ready state count cnt credit credits gnt grant req busy full empty
+    pend pending sleep wake done start push pop ptr hold turn issue idle prefer room ok en enable we
+    wr rd stall hit miss fire last first ack err sel retry free alloc inflight irq finish walk wait
+    apply request take live go status ctrl mode inject any landing release pready pslverr capture
+    refuse corr uncorr inexact issued left beat""".split())
+DATA_WORDS = set("""data wdata rdata prdata addr row line tag rtag check syndrome be word byte src
+    mask idx wb cls slot kind cmd flip lo hi pid way set key entry in head bits poison occ
+    weight""".split())
+TARGET_RE = re.compile(r"(?:assign\s+)?(\{[^}]*\}|[\w.]+)(?:\s*\[(?:[^\[\]]|\[[^\]]*\])*\])*"
+                       r"(?:\.\w+)*\s*(?:<=|\+=|-=|=)(?!=)")
+LABEL_RE = re.compile(r"(?:end\s+)?(?:else\s+)?(?:[\w']+(?:\s*,\s*[\w']+)*|default)\s*:(?!:)\s*")
+
+
+def code_of(text):
+    return text.split("//", 1)[0].rstrip()
+
+
+def logic_lines(path):
+    """Yield (line number, text, kind) for every line of logic; kind is None if unclassified."""
+    in_header = in_typedef = in_block_comment = False
+    skip_depth = 0
+    carried = None
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        code = text.strip()
+        if in_block_comment:
+            in_block_comment = "*/" not in code
+            continue
+        if code.startswith("/*"):
+            in_block_comment = "*/" not in code
+            continue
+        code = code_of(code)
+        if not code:
+            continue
+        if code.startswith(("`ifndef SYNTHESIS", "`ifdef FORMAL")) or skip_depth:
+            skip_depth += code.startswith("`if") - code.startswith("`endif")
+            continue
+        if code.startswith("module "):
+            in_header = not code.endswith(";")
+            continue
+        if in_header:
+            in_header = not code.endswith(");")
+            continue
+        if in_typedef or code.startswith("typedef"):
+            in_typedef = "{" in code or in_typedef
+            in_typedef = in_typedef and "}" not in code
+            continue
+        first = re.split(r"\W", code, maxsplit=1)[0]
+        if (DECL_RE.match(code) and first not in KEYWORDS) or STRUCT_RE.match(code) \
+                or all(word in STRUCT_WORDS for word in re.sub(r":\s*\w+$|;", "", code).split()) \
+                or PORT_RE.match(code) or re.search(r"\b(assert|assume|cover)\b", code):
+            continue
+        kind = classify(LABEL_RE.sub("", code, count=1) if ":" in code else code) or carried
+        yield number, text, kind
+        carried = None if code.endswith((";", "begin")) else kind
+
+
+def classify(code):
+    if re.match(r"(end\s+)?(else\s+)?(if|case|unique|priority|for)\b", code):
+        return "control"
+    if code.startswith("return"):
+        return "datapath"
+    port = re.match(r"\.(\w+)\s*\(", code)
+    match = TARGET_RE.match(code)
+    if not (port or match):
+        return None
+    words = re.split(r"[_.{},\s]+", (port or match).group(1).lower())
+    words = [word for word in words if word not in ("i", "o", "r", "nxt", "")]
+    counter = re.match(r"(\w+)\s*<?=\s*\1\s*[+-]", code)
+    if counter or (len(words) > 1 and words[0] in ("wr", "rd")):
+        return "control"
+    for word in reversed(words):
+        if word in CONTROL_WORDS:
+            return "control"
+        if word in DATA_WORDS:
+            return "datapath"
+    return "datapath"
+
+
+def unit_files(unit):
+    return sorted(p for p in (ROOT / "rtl").glob(unit + "*.sv") if not p.name.endswith("_pkg.sv"))
+
+
+# FAULT OPERATORS
+SIMPLE_OPERATORS = [
+    ("== to !=", r"(?<![=!<>])==(?!=)", "!="),
+    ("!= to ==", r"!=(?!=)", "=="),
+    ("&& to ||", r"&&", "||"),
+    ("|| to &&", r"\|\|", "&&"),
+    ("< to <=", r"(?<![<=])<(?![<=])", "<="),
+    ("> to >=", r"(?<![->=])>(?![>=])", ">="),
+    ("+ to -", r"(?<![+])\+(?![+:=])", "-"),
+    ("1'b1 to 1'b0", r"1'b1", "1'b0"),
+    ("1'b0 to 1'b1", r"1'b0", "1'b1"),
+    ("drop a negation", r"!(?!=)", ""),
+]
+
+
+def matching(code, start, opening="(", closing=")"):
+    depth = 0
+    for index in range(start, len(code)):
+        depth += (code[index] == opening) - (code[index] == closing)
+        if depth == 0:
+            return index
+    return None
+
+
+def faults(code):
+    """Every (operator, new code) that one operator makes at one place in the line."""
+    found = []
+    for name, pattern, replacement in SIMPLE_OPERATORS:
+        for match in re.finditer(pattern, code):
+            found.append((name, code[:match.start()] + replacement + code[match.end():]))
+    for match in re.finditer(r"\bif\s*\(", code):
+        close = matching(code, match.end() - 1)
+        if close is not None:
+            inner = code[match.end():close]
+            found.append(("invert a condition",
+                          code[:match.end()] + "!(" + inner + ")" + code[close:]))
+    if code.count("?") == 1:
+        mux = swap_arms(code)
+        if mux:
+            found.append(("swap a mux arm", mux))
+    for match in re.finditer(r"\b(\d+)'([bdh])([0-9a-fA-F_]+)", code):
+        width, base, digits = match.groups()
+        value = int(digits.replace("_", ""), {"b": 2, "d": 10, "h": 16}[base])
+        if width != "1" and value:
+            value &= value - 1
+            text = {"b": format(value, "0%db" % len(digits)), "d": str(value),
+                    "h": format(value, "0%dx" % len(digits))}[base]
+            found.append(("drop a bit of a constant",
+                          code[:match.start()] + "%s'%s%s" % (width, base, text)
+                          + code[match.end():]))
+    for match in re.finditer(r"\[([A-Za-z_]\w*|\d+)\]", code):
+        index = match.group(1)
+        shifted = str(int(index) + 1) if index.isdigit() else index + " + 1"
+        found.append(("off-by-one on an index",
+                      code[:match.start()] + "[" + shifted + "]" + code[match.end():]))
+    return found
+
+
+def swap_arms(code):
+    question = code.index("?")
+    depth = 0
+    colon = end = None
+    for index in range(question + 1, len(code)):
+        char = code[index]
+        if char in "([{":
+            depth += 1
+        elif char in ")]}":
+            depth -= 1
+            if depth < 0:
+                end = index
+                break
+        elif depth == 0 and char == ":" and colon is None and code[index + 1:index + 2] != ":":
+            colon = index
+        elif depth == 0 and char in ";," and colon is not None:
+            end = index
+            break
+    if colon is None or end is None:
+        return None
+    first, second = code[question + 1:colon].strip(), code[colon + 1:end].strip()
+    if not first or not second or first == second:
+        return None
+    return code[:question + 1] + " " + second + " : " + first + code[end:]
+
+
+def mutate(text):
+    code = code_of(text.strip())
+    rest = text.strip()[len(code):]
+    if '"' in code:
+        return []
+    return [(name, new + rest) for name, new in faults(code)]
+
+
+# TABLE
+def read_table(path):
+    if not path.exists():
+        return []
+    with path.open(newline="") as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def write_table(path, rows):
+    path.parent.mkdir(parents=True, exist_ok=True)
+    with path.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, COLUMNS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def shuf_pick(items, seed, label):
+    """Pick one item with shuf, fed by a byte stream that depends only on the seed and label."""
+    WORK.mkdir(parents=True, exist_ok=True)
+    source = WORK / "random.bin"
+    source.write_bytes(b"".join(hashlib.sha256(("%s/%s/%d" % (seed, label, block)).encode())
+                                .digest() for block in range(4096)))
+    result = subprocess.run(["shuf", "-n", "1", "--random-source", str(source)],
+                            input="".join("%d\n" % index for index in range(len(items))),
+                            capture_output=True, text=True, check=True)
+    source.unlink()
+    return items[int(result.stdout)]
+
+
+# COMMANDS
+def shares(sizes):
+    """Largest remainder over the lines of logic, at least one per unit, split half control."""
+    total = sum(sizes.values())
+    exact = {unit: TOTAL * size / total for unit, size in sizes.items()}
+    share = {unit: max(1, int(value)) for unit, value in exact.items()}
+    by_remainder = sorted(UNITS, key=lambda unit: share[unit] - exact[unit])
+    for index in range(TOTAL - sum(share.values())):
+        share[by_remainder[index]] += 1
+    split, extra_control = {}, True
+    for unit in UNITS:
+        half = share[unit] // 2
+        odd = share[unit] % 2
+        split[unit] = (half + (odd and extra_control), half + (odd and not extra_control))
+        extra_control ^= bool(odd)
+    return split
+
+
+def count(_args):
+    kinds = {unit: [kind for path in unit_files(unit) for _, _, kind in logic_lines(path)]
+             for unit in UNITS}
+    split = shares({unit: len(kinds[unit]) for unit in UNITS})
+    print("unit         logic  control  datapath  share (control, datapath)")
+    for unit in UNITS:
+        print("%-12s %5d  %7d  %8d  %s" % (unit, len(kinds[unit]), kinds[unit].count("control"),
+                                           kinds[unit].count("datapath"), split[unit]))
+    print("total        %5d" % sum(len(k) for k in kinds.values()))
+
+
+def draw(args):
+    rows = read_table(args.table)
+    test = args.test or TESTS.get(args.unit)
+    if not test:
+        sys.exit("no test known for %s: give --test" % args.unit)
+    live = [row for row in rows if row["status"] not in GONE]
+    taken = {(row["file"], row["line"]) for row in live}
+    next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
+    candidates = {"control": [], "datapath": []}
+    for path in unit_files(args.unit):
+        relative = str(path.relative_to(ROOT))
+        for number, text, kind in logic_lines(path):
+            if kind and (relative, str(number)) not in taken and mutate(text):
+                candidates[kind].append((relative, number, text))
+    for kind, share in zip(("control", "datapath"), SHARES[args.unit]):
+        missing = share - sum(row["unit"] == args.unit and row["kind"] == kind for row in live)
+        for _ in range(missing):
+            row_id = "M%02d" % next_id
+            relative, number, text = shuf_pick(candidates[kind], args.seed, row_id + "/line")
+            candidates[kind].remove((relative, number, text))
+            options = mutate(text)
+            operators = list(dict.fromkeys(name for name, _ in options))
+            operator = shuf_pick(operators, args.seed, row_id + "/operator")
+            new = shuf_pick([new for name, new in options if name == operator], args.seed,
+                            row_id + "/place")
+            rows.append(dict(id=row_id, unit=args.unit, file=relative, line=number, kind=kind,
+                             operator=operator, old=text.strip(), new=new, test=test,
+                             seed=args.seed, status="not run", note=""))
+            next_id += 1
+            print("%s %s:%d %s: %s" % (row_id, relative, number, operator, new))
+    write_table(args.table, rows)
+
+
+def run_test(tree, test, timeout):
+    """Run one test in a tree; return 'pass', 'fail', 'no build', 'timed out' or 'error'."""
+    if not (tree / test.split()[0]).is_file():
+        return "error"
+    with (tree / "mutant.log").open("w") as log:
+        process = subprocess.Popen(["bash"] + test.split(), cwd=tree, stdout=log,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "timed out"
+    if code == 0:
+        return "pass"
+    # Each test script logs a Verilator build to <folder>.log and builds into <folder>.
+    builds = [log.with_suffix("") for log in (tree / "build").rglob("*.log")]
+    if not builds:
+        return "error"
+    built = all(folder.is_dir() and any(entry.name.startswith("V") and entry.is_file()
+                                        and os.access(entry, os.X_OK)
+                                        for entry in folder.iterdir()) for folder in builds)
+    return "fail" if built else "no build"
+
+
+def copy_tree(destination):
+    shutil.rmtree(destination, ignore_errors=True)
+    shutil.copytree(ROOT, destination, symlinks=True,
+                    ignore=shutil.ignore_patterns(".git", "build", "obj_dir"))
+
+
+def run(args):
+    rows = read_table(args.table)
+    selected = [row for row in rows if row["status"] not in GONE
+                and (args.unit is None or row["unit"] == args.unit)]
+    if not selected:
+        sys.exit("no mutants to run")
+    waivers = [row for row in rows if row["note"].startswith(WAIVED)]
+    if len(waivers) > 2:
+        sys.exit("more than two waivers")
+
+    # The unchanged tree must pass every test first, or a kill means nothing.
+    def baseline(test):
+        tree = WORK / ("baseline-" + hashlib.sha1(test.encode()).hexdigest()[:8])
+        copy_tree(tree)
+        return test, tree, run_test(tree, test, args.timeout)
+
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for test, tree, result in pool.map(baseline, sorted({row["test"] for row in selected})):
+            if result != "pass":
+                sys.exit("baseline %s: %s (see %s)" % (test, result, tree / "mutant.log"))
+
+    lock = threading.Lock()
+
+    def one(row):
+        tree = WORK / row["id"]
+        copy_tree(tree)
+        path = tree / row["file"]
+        lines = path.read_text().splitlines(keepends=True)
+        number = int(row["line"])
+        if number > len(lines) or lines[number - 1].strip() != row["old"]:
+            status = "line gone"
+        else:
+            text = lines[number - 1]
+            lines[number - 1] = text[:len(text) - len(text.lstrip())] + row["new"] + "\n"
+            path.write_text("".join(lines))
+            result = run_test(tree, row["test"], args.timeout)
+            status = {"pass": "survived", "fail": "killed"}.get(result, result)
+        with lock:
+            row["status"] = status
+            print("%s %s %s:%s %s" % (row["id"], status, row["file"], row["line"],
+                                      row["operator"]), flush=True)
+            write_table(args.table, rows)
+        if status in ("killed", "no build", "line gone"):
+            shutil.rmtree(tree, ignore_errors=True)
+
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        list(pool.map(one, selected))
+
+    counts = {}
+    for row in selected:
+        counts[row["status"]] = counts.get(row["status"], 0) + 1
+    failing = [row for row in selected if row["status"] in ("timed out", "error")
+               or (row["status"] == "survived" and not row["note"].startswith(WAIVED))]
+    waived = sum(row["status"] == "survived" and row["note"].startswith(WAIVED) for row in selected)
+    print("mutants: %d run, %s, %d waived, %d failing" % (
+        len(selected), ", ".join("%d %s" % (n, s) for s, n in sorted(counts.items())), waived,
+        len(failing)))
+    return 1 if failing else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description="One-line RTL faults: draw, count and run.")
+    parser.add_argument("--table", type=Path, default=TABLE)
+    commands = parser.add_subparsers(dest="command", required=True)
+    commands.add_parser("count")
+    draw_parser = commands.add_parser("draw")
+    draw_parser.add_argument("--unit", choices=UNITS, required=True)
+    draw_parser.add_argument("--seed", type=int, default=1)
+    draw_parser.add_argument("--test")
+    run_parser = commands.add_parser("run")
+    run_parser.add_argument("--unit", choices=UNITS)
+    run_parser.add_argument("--timeout", type=int, default=1800)
+    run_parser.add_argument("--jobs", type=int, default=1)
+    args = parser.parse_args()
+    args.table = args.table.resolve()
+    return {"count": count, "draw": draw, "run": run}[args.command](args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
