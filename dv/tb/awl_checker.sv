@@ -193,6 +193,8 @@ module awl_checker
     bit                misroute;
     bit                maybe_misroute;  // CTRL changed around acceptance
     bit                illegal;
+    stash_mode_e       mode;            // stash mode when accepted
+    stash_mode_e       mode_alt;        // the other possible mode, CTRL changed around acceptance
     bit                committed;
     longint            accept_cycle;
     bit                late;
@@ -385,7 +387,7 @@ module awl_checker
            "%s source %0d tag %0d reused while in flight", cls.name(), src, tag));
       return;
     end
-    r = '{cls: CLS_RD, default: '0};
+    r = '{cls: CLS_RD, mode: STASH_OFF, mode_alt: STASH_OFF, default: '0};
     r.seq = seq_next++;
     r.cls = cls;
     r.opcode = opcode;
@@ -399,6 +401,8 @@ module awl_checker
     routed_before = !u_model.misroute_en_prev || slice_of(r.line) == i_slice_id;
     r.misroute = !routed_now;
     r.maybe_misroute = u_model.ctrl_window() && routed_now != routed_before;
+    r.mode = u_model.stash_mode;
+    r.mode_alt = u_model.ctrl_window() ? u_model.stash_mode_prev : u_model.stash_mode;
     needs_data = (cls != CLS_RD) && !r.illegal;
     reqs[key] = r;
     if (needs_data) data_q[cls==CLS_ST].push_back(r.seq);
@@ -520,8 +524,10 @@ module awl_checker
       if (!take_commit(c, r)) return;
     end else begin
       if (c.ret) return;
-      r = '{cls: CLS_RD, seq: -1, default: '0};
+      r = '{cls: CLS_RD, seq: -1, mode: STASH_OFF, mode_alt: STASH_OFF, default: '0};
     end
+    u_model.req_mode = r.mode;
+    u_model.req_mode_alt = r.mode_alt;
     u_model.commit(c, r.seq, r.hint, r.core);
   endfunction
 
@@ -538,7 +544,7 @@ module awl_checker
            c.op.src,
            c.op.rtag
            ));
-      r = '{cls: CLS_RD, default: '0};
+      r = '{cls: CLS_RD, mode: STASH_OFF, mode_alt: STASH_OFF, default: '0};
       return 1'b0;
     end
     r = reqs[key];

@@ -136,6 +136,8 @@ module awl_ref_model
   logic misroute_en_prev;
   stash_mode_e stash_mode;
   stash_mode_e stash_mode_prev;
+  stash_mode_e req_mode;  // stash mode of the committing stash, taken when it was accepted
+  stash_mode_e req_mode_alt;
   longint ctrl_changed;
   line_t maint_lo;
   line_t maint_hi;
@@ -436,7 +438,7 @@ module awl_ref_model
            occ[pid],
            live[pid].max_lines
            ));
-    if (is_stash && stash_mode == STASH_OFF && !(ctrl_window() && stash_mode_prev != STASH_OFF))
+    if (is_stash && req_mode == STASH_OFF && req_mode_alt == STASH_OFF)
       fail("stash", $sformatf("line %h allocated by a stash with stash mode off", c.op.line));
   endfunction
 
@@ -734,7 +736,7 @@ module awl_ref_model
       end
     end
     if (is_stash && hint_req && c.llc_written &&
-        (stash_mode == STASH_HINT || (ctrl_window() && stash_mode_prev == STASH_HINT))) begin
+        (req_mode == STASH_HINT || req_mode_alt == STASH_HINT)) begin
       if (!hint_credit.exists({core, line})) hint_credit[{core, line}] = 0;
       hint_credit[{core, line}]++;
     end
