@@ -520,6 +520,8 @@ module awl_checker
     req_t r;
     if (!c.valid) return;
     last_commit = cycle;
+    // A returned parity repair still drops its way (interface, "Commit record").
+    if (c.ret && c.par_repair) u_model.parity_repair(c);
     if (c.op.cls inside {CLS_RD, CLS_WB, CLS_ST}) begin
       if (!take_commit(c, r)) return;
     end else begin

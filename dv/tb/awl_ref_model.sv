@@ -838,6 +838,15 @@ module awl_ref_model
     end
   endfunction
 
+  function automatic void parity_repair(commit_t c);
+    if (int'(c.set) < SETS && int'(c.way) < WAYS) view_valid[c.set][c.way] = 1'b0;
+    if (c.occ_dec) begin
+      occ[c.occ_dec_pid]--;
+      if (occ[c.occ_dec_pid] < 0)
+        fail("occupancy", $sformatf("partition %0d occupancy below zero", c.occ_dec_pid));
+    end
+  endfunction
+
   // MEMORY SIDE
   function automatic void axi_aw(int entry, line_t line);
     if (entry >= WB_ENTRIES || !wbx[entry].valid || wbx[entry].b_seen || wbx[entry].aw_seen) begin
