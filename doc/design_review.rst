@@ -23,7 +23,7 @@ every finding is in the specification (the slice interface document) and in the 
      - data corruption
      - A write keeps its data slot and credit until the data has been taken into the bank or the
        write-back buffer.
-     - test ``dr1_slot_reuse``
+     - test ``corner_credit_cycling``
    * - DR-2
      - A write hit sets a way dirty. A miss to the same set issued two cycles later reads the old
        row, sees the way clean, evicts it without a write-back and writes the stale row back. Two
@@ -31,40 +31,42 @@ every finding is in the specification (the slice interface document) and in the 
      - data corruption
      - The decision stage merges every row committed since the operation's read, with the held
        ways and allocations of those commits.
-     - test ``dr2_same_set_pairs``, unit test ``tagpipe``
+     - test ``corner_same_set_pairs``, tests ``cex_window`` and ``cex_window_depth``, tag
+       pipeline unit test (distance cases)
    * - DR-3
      - A miss with a dirty victim is returned at P4 after the operation ahead took the last
        write-back entry, while a same-set hit behind it has already used its row with the new tag.
      - lost write-back
      - Trackers, write-back entries and bank slots are reserved in P3 counting the operation in
        P4. Only replacement state can be lost by a return.
-     - test ``dr3_reserve_race``, unit test ``tagpipe``
+     - tests ``corner_last_resource`` and ``cex_reserve_counts_p4``, tag pipeline unit test
+       (reservation cases)
    * - DR-4
      - A read is forwarded from a full-line write-back entry, the response is held off, B frees the
        entry and a new victim overwrites the line store before the forward is read.
      - data corruption
      - An entry counts its pending forwards and is freed only after B with the count at zero.
-     - test ``wb_forward_race``, unit test ``mshr``
+     - test ``corner_read_wb_buffer``, tracker unit test
    * - DR-5
      - With fewer fill buffers than read IDs, first beats of interleaved bursts take every buffer
        and the second beats can never be accepted.
      - deadlock
      - One fill buffer per read ID, taken by the first beat.
-     - test ``dr5_interleave``
+     - test ``corner_fill_interleave``
    * - DR-6
      - A partial write merges into a line with a double-bit error in another word. The merge
        re-encodes the word with good check bits.
      - silent data corruption
      - The merge writes such a word with its check bits XORed with a fixed pattern of even weight
        (R6).
-     - test ``dr6_poison_merge``, unit test ``data``
+     - test ``corner_ecc_poison``, data unit test
    * - DR-7
      - One-port tag banks with a row write four stages after the read give 0.8 lookups per cycle
        for random and sequential sets and 0.5 for stride 4.
      - missed requirement
      - Row write buffers per bank, unchanged rows not written, XOR-folded bank select and an
        arbiter that prefers free banks.
-     - unit test ``tagpipe`` (lookup rate)
+     - tag pipeline unit test (``lookups_random``, ``lookups_sequential``, ``lookups_stride4``)
    * - DR-8
      - Victim choice in one stage estimates at 2.35 ns against 2,083 ps.
      - timing failure
@@ -75,14 +77,14 @@ every finding is in the specification (the slice interface document) and in the 
        whole-block layout.
      - layout failure
      - ``make pnr`` runs the 256-set slice whole if its cell count allows, otherwise unit by unit.
-     - ``make synth`` cell count, ``make pnr``
+     - ``make synth`` cell count. ``make pnr`` has not been run.
    * - R1
      - A partial write sleeps for a write-back entry while a younger full-line write of the same
        class to the same line commits. The older partial data then lands over the newer line.
      - data corruption
      - A request is not issued while an older request of its class to the same line is
        uncommitted.
-     - test ``r1_same_class_order``
+     - tests ``review_part_full_wb_full`` and ``cex_class_order``
    * - R2
      - After a reset of the slice alone, the memory still returns a read burst for an old tracker,
        and it fills a new miss with the same read ID.
@@ -96,24 +98,24 @@ every finding is in the specification (the slice interface document) and in the 
      - livelock
      - After its B an entry takes no new forwards. A later read gets a tracker whose AXI read
        waits until the entry is freed.
-     - test ``r3_poll_wb``
+     - tests ``review_poll_wb_line`` and ``cex_late_forward``
    * - R4
      - A request returned for want of a tracker or write-back entry loses every freed one to
        younger operations already in the pipeline.
      - starvation
      - The last free tracker or entry is reserved for the oldest such sleeper.
-     - test ``r4_resource_starvation``
+     - test ``cex_reserve``
    * - R5
      - A maintenance clean reports completion while its last write-backs wait for AXI W, so a
        device reads stale memory.
      - stale data
      - Completion waits until every write-back entry occupied at the walk's last commit has had
        its B.
-     - test ``r5_maint_complete``
+     - test ``review_maint_clean_done``
    * - R6
      - A fixed poison check pattern leaves about 28% of poisoned words decoding as good or
        correctable, depending on their data.
      - silent data corruption
      - Poisoned words keep the check bits of their data XORed with a constant whose syndrome is
        always an even-weight double error.
-     - unit test ``prim`` (SECDED), test ``dr6_poison_merge``
+     - primitive unit test (SECDED poison), test ``corner_ecc_poison``
