@@ -4,8 +4,9 @@ Design review
 
 The slice architecture was reviewed before design work by reviewers who had no part in it and
 worked from the requirements and the plan only. Each finding is a failing case worked through the
-plan. A second reading of the plan against the requirements added the cases marked R. The fix of
-every finding is in the specification (the slice interface document) and in the RTL.
+plan. A second reading of the plan against the requirements added the cases marked R, and the
+protocol models added the cases marked P. The fix of every finding is in the specification (the
+slice interface document). It is in the RTL too, except where the table says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -119,3 +120,17 @@ every finding is in the specification (the slice interface document) and in the 
      - Poisoned words keep the check bits of their data XORed with a constant whose syndrome is
        always an even-weight double error.
      - primitive unit test (SECDED poison), test ``corner_ecc_poison``
+   * - P1
+     - A write sleeps on the tracker of a no-allocate read. At every close a younger read of the
+       line opens a new tracker first, so the write never commits.
+     - starvation
+     - A request is not issued while an older request of any class waits for its line. Specified,
+       not yet in the ingress RTL.
+     - test ``cex_line_order`` (passes at the port, without proving the sleep sequence)
+   * - P2
+     - A write sleeps because every way of its set is held. At every close a younger read miss to
+       the set takes the freed way.
+     - starvation
+     - A request is not issued while an older request waits for a way of its set. Specified, not
+       yet in the ingress RTL.
+     - test ``cex_set_order`` (passes at the port, without proving the sleep sequence)
