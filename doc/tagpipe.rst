@@ -68,8 +68,10 @@ Row writes come from P4 and go through the bank's row write buffer, which holds 
 - A row that did not change is not written.
 
 A read launched in P0 looks in the buffer in P1, and the buffered row replaces the RAM data in P2.
-The buffer state seen in P1 holds every row committed before the read that had not yet reached the
-RAM. Rows committed from the read cycle on are in the forwarding window.
+No buffered row drains in the read cycle, so the buffer seen in P1 holds every row committed up to
+the read cycle that had not reached the RAM before it. Rows committed after the read cycle are in
+the forwarding window. The pipeline protocol model found that a row read must merge the buffer in
+this way, and that the window must then reach back to the cycle after the read.
 
 ``o_tag_bank_busy[b]`` is set while the buffer of bank ``b`` holds a row. ``o_tag_bank_stall[b]``
 is set when the buffered rows plus a row write from P4 to that bank exceed two, that is when a read
@@ -87,11 +89,11 @@ dropped later (invalidate, fill error, parity repair) is written the same way.
 Forwarding
 ==========
 
-The window holds the operation in P4 and the three that committed after it (P5 to P7), each with
+The window holds the operation in P4 and the two that committed before it (P5 and P6), each with
 its full new row, its per-way tier codes and parity flags, the ways whose tag it changed, the way
 it allocated and whether a tracker now holds that way, whether its own line lies in the
-maintenance range, and the tracker and write-back entry it took. P2 compares its set with the
-operations that will be in P4 to P7 one cycle later, so P3 only selects.
+maintenance range, the tracker and write-back entry it took, and the line of that entry. P2
+compares its set with the operations that will be in P4 to P6 one cycle later, so P3 only selects.
 
 P3 takes the row of the newest window entry of the same set. Every entry is usable, also that of
 an operation that was returned, because such an entry carries the row it forwarded. The tag match
@@ -116,6 +118,12 @@ The outcomes are those of the slice interface document. The unit adds these rule
   entry, and in P4 when ``i_trk_sealed[trk]``, ``i_trk_free[trk]`` or ``i_wb_free[wb_ref]`` is
   set. The commit in P7 is left out because the search already saw it, and the entry that it took
   for a dirty victim is the right one for a read of that victim's line.
+- A read or write is returned with ``RET_LINE_BUSY`` when a commit in P4 to P6 allocated a
+  write-back entry for its line (the line was that commit's dirty victim or was cleaned). The
+  search could not see that entry.
+- A read miss waits for a partial write-back entry (``trk_wait_wb``) only while that entry is the
+  one the search found. When a commit in P4 to P6, or this miss for its own victim, took the same
+  entry again, the old entry has had its B and there is nothing to wait for.
 - A maintenance operation on a held way is returned with ``RET_LINE_BUSY`` whether or not the way
   matches.
 - Mode 3 of a partition entry is enforced as quota.
@@ -250,16 +258,18 @@ Each of the following faults, put one at a time into a copy of an earlier revisi
 (before the parity repair rule), made the ``small`` run fail: no forwarding, no use of the
 buffered row, no held ways from the window, no P4 take in the tracker pick, no match clear for
 replaced ways, no aging, no reservation rule, no bank stall, a pick that prefers the higher way on
-a tie.
+a tie. On the final RTL, dropping the write-back line check of the window, and shortening the
+window check to P4 and P5, each made it fail too.
 
 Known limits
 ============
 
-- The ordering and replay rules of the unit have not been checked against a Murphi model of the
-  pipeline. None was available when the RTL was written.
+- The RTL was written before the pipeline protocol model had reported. Its findings were checked
+  against the RTL afterwards and are met, but the model leaves out parity repair, maintenance,
+  partitions and bank slots.
 - P3 has not been synthesized or timed. Yosys reads the unit at full size and finds no latch,
   loop or undriven net. The pick is a balanced tree, the keys are computed in P2
   and the window set compares are made in P2, but the forwarding select, the candidate mask, the
   pick, the reservation and the row rebuild are in one stage.
-- The window holds four full rows (2,688 bits at full size), and each row write buffer two rows,
-  so the unit holds about 11,000 bits of flops at full size.
+- The window holds three full rows (2,016 bits at full size), and each row write buffer two rows,
+  so the unit holds about 10,000 bits of flops at full size.

@@ -568,7 +568,9 @@ module awl_tagpipe_tb
         end else if (!replayable) begin
           c.trk_alloc = 1'b1;
           c.trk = TRK_IDX_W'(trk_pick);
-          if (r.wb_hit) begin
+          // an entry taken again since the search, by the window or for this miss's own victim,
+          // has had its B
+          if (r.wb_hit && !taken_wb(r.wb_idx) && !(need_wb && wb_pick == int'(r.wb_idx))) begin
             c.trk_wait_wb = 1'b1;
             c.wb_ref = r.wb_idx;
           end
