@@ -680,11 +680,15 @@ other effect. Only replacement state can be lost by a return (for example a read
 into a tracker that sealed between P2 and P4, ``RET_REPLAY``).
 
 Search results are two cycles old at P4. A merge or forward found in P2 is checked twice more: P3
-returns the operation with ``RET_REPLAY`` when a commit of the forwarding window allocated that
-tracker or write-back entry, and P4 returns it when ``i_trk_sealed[trk]`` or ``i_trk_free[trk]``
+returns the operation with ``RET_REPLAY`` when a commit after the search (the operations in P4 to
+P6 of that cycle) allocated that tracker or write-back entry, and P4 returns it when ``i_trk_sealed[trk]`` or ``i_trk_free[trk]``
 (merge) or ``i_wb_free[wb_ref]`` (forward) is set. ``awl_mshr`` never frees a write-back entry in
 the cycle a forward to it commits, and a reader merged in the cycle its tracker seals is included
-in the fill.
+in the fill. A read or write whose line was written back by a commit after the search (a victim or
+a clean of its set) is returned with ``RET_LINE_BUSY``, because the search could not see that
+entry. A read miss waits for the B of the entry its search found (``trk_wait_wb``) only when that
+entry was not taken again after the search, by that window or by the read's own victim, since a
+re-taken entry has already had its B.
 
 When ``o_resv_trk_valid`` (``o_resv_wb_valid``) is high, the last free tracker (write-back entry)
 is kept for the operation of entry ``(cls, slot)``: any other operation takes one only if at least

@@ -231,8 +231,7 @@ Results
 -------
 
 We ran ``dv/unit/tagpipe/run.sh`` with seed 1. All 78 tests passed: 24 in each of ``small``,
-``wide`` and ``formal_size``, and 6 in ``full``. The random tests of ``formal_size`` also passed
-with seeds 2 and 3.
+``wide`` and ``formal_size``, and 6 in ``full``.
 
 .. list-table::
    :header-rows: 1
