@@ -1,21 +1,56 @@
 #!/usr/bin/env bash
-# Usage: dv/run_tests.sh [test list]
-# Builds the top-level testbench once per configuration, runs every test of the list, then every
-# unit test script, and prints one line per test and a final "N passed, N failed" line.
+# Usage: dv/run_tests.sh [name ...]
+# With no name, runs every line of the test list and every unit testbench configuration. A name
+# selects the list lines of that top-level test, or with a "unit/" prefix a unit testbench
+# (unit/tagpipe) or one of its configurations (unit/tagpipe/small). Jobs run in parallel, JOBS at
+# a time (default: the number of processors). Prints one line per test and a final
+# "N passed, N failed" line.
 set -uo pipefail
 cd "$(dirname "$0")/.."
 
-list=${1:-dv/tests/list.txt}
+list=${LIST:-dv/tests/list.txt}
 known_file=dv/tests/known_issues.txt
-build=build/tb
-run_limit=${RUN_LIMIT:-900}  # seconds per test run
-mkdir -p "$build"
+build=${BUILD:-build/tb}
+run_limit=${RUN_LIMIT:-900} # seconds per test run
+jobs_max=${JOBS:-$(nproc)}
+mkdir -p "$build/results"
+rm -f "$build"/results/*
 
 # CONFIGURATIONS
 declare -A config_defines=(
   [full]=""
   [small]="+define+AWL_SETS=16 +define+AWL_WAYS=4 +define+AWL_TRACKERS=8 +define+AWL_WB_ENTRIES=4"
 )
+
+# SELECTION
+declare -A want_top=()
+declare -A want_unit=()
+for name in "$@"; do
+  if [[ $name == unit/* ]]; then
+    want_unit[${name#unit/}]=1
+  else
+    want_top[$name]=1
+  fi
+done
+select_all=$(($# == 0))
+
+top_runs=()
+while read -r name seed config _; do
+  [[ -z ${name:-} || $name == \#* ]] && continue
+  if ((select_all)) || [[ -n ${want_top[$name]:-} ]]; then
+    top_runs+=("$name $seed $config")
+  fi
+done <"$list"
+
+unit_runs=()
+for script in dv/unit/*/run.sh; do
+  unit=$(basename "$(dirname "$script")")
+  for config in $(bash "$script" --configs); do
+    if ((select_all)) || [[ -n ${want_unit[$unit]:-} || -n ${want_unit[$unit/$config]:-} ]]; then
+      unit_runs+=("$unit $config")
+    fi
+  done
+done
 
 # KNOWN ISSUES: a test name, then its reason
 declare -A known=()
@@ -26,92 +61,115 @@ if [[ -f $known_file ]]; then
   done <"$known_file"
 fi
 
-passed=0
-failed=0
-results=()
-
-record() {
-  local verdict=$1 name=$2 detail=$3
-  if [[ $verdict == PASS ]]; then
-    passed=$((passed + 1))
-    results+=("PASS  $name $detail")
-  elif [[ -n ${known[$name]:-} ]]; then
-    results+=("KNOWN $name $detail (listed in $known_file)")
-  else
-    failed=$((failed + 1))
-    results+=("FAIL  $name $detail")
-  fi
+# JOB POOL
+throttle() {
+  while (($(jobs -rp | wc -l) >= jobs_max)); do
+    wait -n
+  done
 }
 
-# BUILDS
-declare -A built=()
-for config in $(awk '!/^#/ && NF >= 3 {print $3}' "$list" | sort -u); do
-  if [[ -z ${config_defines[$config]+set} ]]; then
-    echo "unknown configuration $config in $list"
-    built[$config]=0
-    continue
-  fi
-  dir=$build/$config
+# Each job writes its verdict lines (PASS|FAIL name detail) to its own result file.
+build_top() {
+  local config=$1 dir=$build/$1
   mkdir -p "$dir"
   # shellcheck disable=SC2086
   if verilator --binary --timing --assert -O2 -j 2 -Wall -Wno-fatal \
     --x-initial unique --x-assign unique --timescale 1ns/1ps \
     --top-module tb_top --Mdir "$dir/obj" ${config_defines[$config]} \
     -f rtl/awl.f -f dv/tb.f >"$dir/build.log" 2>&1; then
-    built[$config]=1
-    echo "built $config"
-  else
-    built[$config]=0
-    echo "build of $config failed, see $dir/build.log"
+    touch "$dir/built"
   fi
-done
+}
 
-# TOP-LEVEL TESTS
-while read -r name seed config _; do
-  [[ -z ${name:-} || $name == \#* ]] && continue
-  log=$build/$config/$name.$seed.log
-  if [[ ${built[$config]:-0} != 1 ]]; then
-    record FAIL "$name" "seed $seed $config (no build)"
-    continue
+run_top() {
+  local name=$1 seed=$2 config=$3 index=$4
+  local log=$build/$config/$name.$seed.log result=$build/results/top.$index
+  if [[ ! -e $build/$config/built ]]; then
+    echo "FAIL $name seed $seed $config (no build, see $build/$config/build.log)" >"$result"
+    return
   fi
   timeout "$run_limit" "$build/$config/obj/Vtb_top" +TEST="$name" +SEED="$seed" \
     +verilator+rand+reset+2 +verilator+seed+"$seed" >"$log" 2>&1
-  status=$?
+  local status=$?
   if [[ $status -eq 0 ]] && grep -q "^TEST $name PASSED$" "$log"; then
-    record PASS "$name" "seed $seed $config"
+    echo "PASS $name seed $seed $config" >"$result"
   elif [[ $status -eq 124 ]]; then
-    record FAIL "$name" "seed $seed $config (time-out after ${run_limit} s, see $log)"
+    echo "FAIL $name seed $seed $config (time-out after ${run_limit} s, see $log)" >"$result"
   else
+    local reason
     reason=$(grep -m1 "^TEST $name FAILED" "$log" | sed "s/^TEST $name FAILED //")
-    record FAIL "$name" "seed $seed $config ${reason:-(exit $status, see $log)}"
+    echo "FAIL $name seed $seed $config ${reason:-(exit $status, see $log)}" >"$result"
   fi
-done <"$list"
+}
 
-# UNIT TESTS
-# A unit test is known to fail when its first word, or the name of its unit, is listed.
-for script in dv/unit/*/run.sh; do
-  [[ -f $script ]] || continue
-  unit=$(basename "$(dirname "$script")")
-  log=$build/unit/$unit.log
+# A unit script prints PASS or FAIL lines and a summary. A script that fails without a FAIL line,
+# or prints nothing, fails as a whole.
+run_unit() {
+  local unit=$1 config=$2 index=$3
+  local log=$build/unit/$unit.$config.log result=$build/results/unit.$index
   mkdir -p "$build/unit"
-  bash "$script" "$build/unit/$unit" >"$log" 2>&1
-  status=$?
-  count=0
-  while read -r verdict name rest; do
-    count=$((count + 1))
-    name=${name%:}
-    if [[ $verdict == FAIL && -n ${known[$unit]:-} ]]; then
-      results+=("KNOWN unit $unit: $name $rest (listed in $known_file)")
-    else
-      record "$verdict" "$name" "(unit $unit) $rest"
-    fi
-  done < <(grep -E '^(PASS|FAIL) ' "$log")
-  if [[ $count -eq 0 || ($status -ne 0 && $(grep -c '^FAIL ' "$log") -eq 0) ]]; then
-    record FAIL "$unit" "(unit script exit $status, see $log)"
+  bash "dv/unit/$unit/run.sh" "$build/unit/$unit" "$config" >"$log" 2>&1
+  local status=$?
+  grep -E '^(PASS|FAIL) ' "$log" | sed -E "s#^(PASS|FAIL) ([^ :]*):?#\1 unit/$unit/\2#" >"$result"
+  if [[ ! -s $result || ($status -ne 0 && $(grep -c '^FAIL ' "$result") -eq 0) ]]; then
+    echo "FAIL unit/$unit/$config (script exit $status, see $log)" >>"$result"
   fi
+}
+
+# RUNS
+declare -A build_pid=()
+# Unit testbenches start first, beside the two top-level builds, so the longest jobs overlap.
+index=0
+for entry in "${unit_runs[@]}"; do
+  throttle
+  # shellcheck disable=SC2086
+  run_unit $entry $index &
+  index=$((index + 1))
 done
 
+for config in $(printf '%s\n' "${top_runs[@]}" | awk '{print $3}' | sort -u); do
+  if [[ -z ${config_defines[$config]+set} ]]; then
+    echo "unknown configuration $config in $list"
+    continue
+  fi
+  rm -f "$build/$config/built"
+  throttle
+  build_top "$config" &
+  build_pid[$config]=$!
+done
+
+index=0
+for entry in "${top_runs[@]}"; do
+  read -r name seed config <<<"$entry"
+  [[ -n ${build_pid[$config]:-} ]] && wait "${build_pid[$config]}" 2>/dev/null
+  throttle
+  run_top "$name" "$seed" "$config" "$index" &
+  index=$((index + 1))
+done
+wait
+
 # SUMMARY
-printf '%s\n' "${results[@]}"
+# A failing test is reported as KNOWN and does not count when its name, or for a unit testbench
+# the unit (unit/tagpipe), is listed as a known issue.
+passed=0
+failed=0
+for kind in top unit; do
+  for ((i = 0; ; i++)); do
+    result=$build/results/$kind.$i
+    [[ -f $result ]] || break
+    while read -r verdict name detail; do
+      unit_name=$(cut -d/ -f1-2 <<<"$name")
+      if [[ $verdict == PASS ]]; then
+        passed=$((passed + 1))
+        echo "PASS  $name $detail"
+      elif [[ -n ${known[$name]:-} || ($name == unit/* && -n ${known[$unit_name]:-}) ]]; then
+        echo "KNOWN $name $detail (listed in $known_file)"
+      else
+        failed=$((failed + 1))
+        echo "FAIL  $name $detail"
+      fi
+    done <"$result"
+  done
+done
 echo "$passed passed, $failed failed"
-[[ $failed -eq 0 ]]
+[[ $failed -eq 0 && $passed -gt 0 ]]

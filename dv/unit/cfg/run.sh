@@ -1,12 +1,13 @@
 #!/usr/bin/env bash
-# Usage: dv/unit/cfg/run.sh [build directory]
+# Usage: dv/unit/cfg/run.sh [build directory [configuration ...]] | --configs
 set -euo pipefail
 
 cd "$(dirname "$0")/../../.."
 root=$(pwd)
 build_dir=${1:-build/cfg}
+shift || true
+selected=" $* "
 seed=${SEED:-1}
-mkdir -p "$build_dir"
 
 sources="rtl/awl_pkg.sv rtl/awl_part.sv rtl/awl_cfg_maint.sv rtl/awl_cfg.sv
   dv/unit/cfg/awl_cfg_harness.sv dv/unit/cfg/awl_cfg_test.cpp"
@@ -20,8 +21,15 @@ configs=(
   "full|-GSETS=2048 -GWAYS=16 -GWB_ENTRIES=16"
 )
 
+if [[ $build_dir == --configs ]]; then
+  printf '%s\n' "${configs[@]%%|*}"
+  exit 0
+fi
+mkdir -p "$build_dir"
+
 for entry in "${configs[@]}"; do
   IFS='|' read -r name params <<<"$entry"
+  [[ $selected == "  " || $selected == *" $name "* ]] || continue
   dir="$build_dir/$name"
   log="$dir.log"
   # shellcheck disable=SC2086

@@ -1,10 +1,11 @@
 #!/usr/bin/env bash
-# Usage: dv/unit/data/run.sh [build directory]
+# Usage: dv/unit/data/run.sh [build directory [configuration ...]] | --configs
 set -euo pipefail
 
 build_dir=${1:-build/data}
+shift || true
+selected=" $* "
 seed=${SEED:-1}
-mkdir -p "$build_dir"
 
 sources="rtl/awl_pkg.sv rtl/awl_data_pkg.sv rtl/prim/awl_fifo.sv rtl/prim/awl_rr_arb.sv
   rtl/prim/awl_secded_enc.sv rtl/prim/awl_secded_dec.sv rtl/prim/awl_ram_sp.sv
@@ -20,8 +21,15 @@ configs=(
   "small|-GSETS=4 -GWAYS=4 -GWB_ENTRIES=4"
 )
 
+if [[ $build_dir == --configs ]]; then
+  printf '%s\n' "${configs[@]%%|*}"
+  exit 0
+fi
+mkdir -p "$build_dir"
+
 for entry in "${configs[@]}"; do
   IFS='|' read -r name params <<<"$entry"
+  [[ $selected == "  " || $selected == *" $name "* ]] || continue
   dir="$build_dir/$name"
   log="$dir.log"
   # shellcheck disable=SC2086

@@ -984,13 +984,29 @@ module awl_mshr_tb;
   endtask
 
   // ONE CYCLE
+  // Tests ask for cycles through step(), and one process runs the model for each. Verilator
+  // inlines every timed task at each call, so calling the model body directly from the tests
+  // multiplied the generated code by the number of call sites.
+  int   steps_owed = 0;
+  event step_done;
+
+  initial begin
+    forever begin
+      wait (steps_owed > 0);
+      check_outputs();
+      drive_inputs();
+      #1;
+      update_model();
+      @(negedge clk);
+      cycle++;
+      steps_owed--;
+      ->step_done;
+    end
+  end
+
   task automatic step();
-    check_outputs();
-    drive_inputs();
-    #1;
-    update_model();
-    @(negedge clk);
-    cycle++;
+    steps_owed++;
+    @(step_done);
   endtask
 
   task automatic run(int cycles);

@@ -1,10 +1,11 @@
 #!/usr/bin/env bash
-# Usage: dv/unit/mshr/run.sh [build directory]
+# Usage: dv/unit/mshr/run.sh [build directory [configuration ...]] | --configs
 set -euo pipefail
 
 build_dir=${1:-build/mshr}
+shift || true
+selected=" $* "
 seed=${SEED:-1}
-mkdir -p "$build_dir"
 
 sources="rtl/awl_pkg.sv rtl/awl_mshr_pkg.sv rtl/prim/awl_fifo.sv rtl/prim/awl_rr_arb.sv rtl/awl_mshr_pick.sv
   rtl/awl_mshr_trk.sv rtl/awl_mshr_wb.sv rtl/awl_mshr.sv dv/unit/mshr/awl_mshr_tb.sv"
@@ -19,8 +20,15 @@ configs=(
   "formal|-GSETS=4 -GWAYS=4 -GTRACKERS=4 -GWB_ENTRIES=4"
 )
 
+if [[ $build_dir == --configs ]]; then
+  printf '%s\n' "${configs[@]%%|*}"
+  exit 0
+fi
+mkdir -p "$build_dir"
+
 for entry in "${configs[@]}"; do
   IFS='|' read -r name params <<<"$entry"
+  [[ $selected == "  " || $selected == *" $name "* ]] || continue
   dir="$build_dir/$name"
   log="$dir.log"
   # shellcheck disable=SC2086

@@ -1,11 +1,11 @@
 #!/usr/bin/env bash
-# Usage: dv/unit/prim/run.sh [build directory] [name pattern]
+# Usage: dv/unit/prim/run.sh [build directory [configuration ...]] | --configs
 set -euo pipefail
 
 build_dir=${1:-build/prim}
-pattern=${2:-.}
+shift || true
+selected=" $* "
 seed=${SEED:-1}
-mkdir -p "$build_dir"
 
 passed=0
 failed=0
@@ -29,9 +29,15 @@ tests=(
   "ram_syn_300x100|awl_ram_sp_tb|syn/ram/*.sv|-GDEPTH=300 -GWIDTH=100"
 )
 
+if [[ $build_dir == --configs ]]; then
+  printf '%s\n' "${tests[@]%%|*}"
+  exit 0
+fi
+mkdir -p "$build_dir"
+
 for entry in "${tests[@]}"; do
   IFS='|' read -r name top sources params <<<"$entry"
-  [[ $name =~ $pattern ]] || continue
+  [[ $selected == "  " || $selected == *" $name "* ]] || continue
   dir="$build_dir/$name"
   log="$dir.log"
   # shellcheck disable=SC2086

@@ -932,11 +932,29 @@ module awl_tagpipe_tb
   endfunction
 
   // ONE CYCLE
+  // Tests ask for cycles through step(), and one process runs the model for each. Verilator
+  // inlines every timed task at each call, so calling the model body directly from the tests
+  // multiplied the generated code by the number of call sites.
+  int   steps_owed = 0;
+  event step_done;
+
+  always @(negedge i_clk) begin
+    if (steps_owed > 0) begin
+      step_body();
+      steps_owed--;
+      ->step_done;
+    end
+  end
+
   task automatic step();
+    steps_owed++;
+    @(step_done);
+  endtask
+
+  task automatic step_body();
     int pick;
     pend_t p;
     logic from_in;
-    @(negedge i_clk);
     cycle++;
     if (o_tag_bank_stall != '0) stall_cycles++;
     if (o_tag_bank_busy != '0) busy_cycles++;

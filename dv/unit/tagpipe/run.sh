@@ -1,10 +1,11 @@
 #!/usr/bin/env bash
-# Usage: dv/unit/tagpipe/run.sh [build directory]
+# Usage: dv/unit/tagpipe/run.sh [build directory [configuration ...]] | --configs
 set -euo pipefail
 
 build_dir=${1:-build/tagpipe}
+shift || true
+selected=" $* "
 seed=${SEED:-1}
-mkdir -p "$build_dir"
 
 sources=(
   rtl/awl_pkg.sv
@@ -26,10 +27,17 @@ configs=(
   "full|-GSETS=2048 -GWAYS=16 -GTRACKERS=64 -GWB_ENTRIES=16 -GPERF=1 -GRANDOM_OPS=20000"
 )
 
+if [[ $build_dir == --configs ]]; then
+  printf '%s\n' "${configs[@]%%|*}"
+  exit 0
+fi
+mkdir -p "$build_dir"
+
 passed=0
 failed=0
 for entry in "${configs[@]}"; do
   IFS='|' read -r name params <<<"$entry"
+  [[ $selected == "  " || $selected == *" $name "* ]] || continue
   dir="$build_dir/$name"
   log="$dir.log"
   # shellcheck disable=SC2086
