@@ -3,7 +3,7 @@ awl_ingress unit note
 =======================
 
 The ingress unit holds every request from its acceptance until the tag pipeline has finished with
-it, and issues at most one operation per cycle into P0. It is built from four modules:
+it, and issues at most one operation per cycle into P0. It is built from five modules:
 
 .. list-table::
    :header-rows: 1
@@ -14,6 +14,8 @@ it, and issues at most one operation per cycle into P0. It is built from four mo
      - port decode, misroute check, pipeline shadow, age order, answers, credits, reservations
    * - ``awl_ingress_entry``
      - one header entry: its operation, its state from accept to free, and its eligibility
+   * - ``awl_ingress_order``
+     - line and set match between request entries, and the hold behind older returned entries
    * - ``awl_ingress_pick``
      - class priority, weighted round robin and the order within a class
    * - ``awl_ingress_wdata``
@@ -107,12 +109,15 @@ and ``o_issue_op``. An entry is eligible when all of these hold:
 - no older entry of its class to the same line is uncommitted. Each entry records the youngest
   such entry at accept and waits for that one to commit, because same-class entries to one line
   commit in acceptance order;
+- no older entry of its line waits after a return with ``RET_LINE_BUSY`` (line order, below);
+- if it may allocate, no older entry of its set waits after a return with ``RET_SET_FULL`` (set
+  order, below);
 - its tag bank is not in ``i_tag_bank_stall``;
 - its data bank has ``i_bank_q_free`` at least two more than twice the number of operations to
   that bank in the issue register and P1 to P4.
 
-Maintenance operations are exempt from the two line rules, because their line field holds a set,
-and they never block other entries. A bank stall can rise between the pick and the issue, so the
+Maintenance operations are exempt from the line rules, because their line field holds a set, and
+they never block other entries. A bank stall can rise between the pick and the issue, so the
 issue register checks ``i_tag_bank_stall`` again. When the bank is stalled it drops
 ``o_issue_valid`` and the entry goes back to READY.
 
@@ -131,6 +136,55 @@ is kept as an order matrix over all entries, set at accept, so the same matrix o
 picks, the urgent pick and the reservations.
 
 With no stalls the unit issues one operation per cycle whenever some entry is eligible.
+
+Line and set order
+------------------
+
+An RD, WB or ST entry waits from a return with ``RET_LINE_BUSY`` or ``RET_SET_FULL`` until it
+issues again, whether it is still asleep or already woken. Each entry keeps this as two flags,
+line wait and set wait. A return sets the flag of its reason and clears the other, and both are
+cleared when the entry issues. They are not cleared at the pick, because a stalled issue sends the
+entry back to READY without replaying it.
+
+- Line order: an entry is held while an older entry of the same line has its line wait set. This
+  applies to RD, WB and ST entries, whatever their classes.
+- Set order: an entry that may allocate is held while an older entry of the same set has its set
+  wait set.
+
+The unit cannot tell at issue whether an entry will hit, so the set rule holds every entry that
+may allocate: a read, a full-line core write, and a full-line stash with ``op.stash`` set. A partial
+write never allocates, and a stash taken while the stash mode is off updates a hit and writes
+around a miss, so neither is held. A read or write that would have hit is delayed until the older
+entry has replayed.
+
+A search for an older waiter of the same line at pick time would put a 42-bit compare per pair of
+entries in front of the arbiter. Instead ``awl_ingress_order`` keeps two symmetric match matrices
+over the RD, WB and ST entries, one for the line and one for the set index. A pair bit is written
+when either entry is accepted, from the compare of the incoming line with the stored line of the
+other entry, or of the two incoming lines when the core and stash ports accept in the same cycle.
+Lines do not change between accept and free, so the bit holds until the next accept of either
+entry. Entry ``i`` is held when
+
+.. code-block:: text
+
+   held[i] = |(older[i] & same_line[i] & line_wait)
+           | may_alloc[i] & |(older[i] & same_set[i] & set_wait)
+
+Every term is a register, so the hold adds an AND and one OR over the request entries ahead of the
+pick. The two matrices take 992 flops at the default credits (32 entries), and the accept compares
+each port line with all 32 stored lines.
+
+The hold is taken from the flags as they stand in the pick cycle. An older entry that is returned
+by the commit of that same cycle is marked one cycle later, too late for the pick. The issue
+register therefore checks the hold of its entry again, as it does the bank stall, and a held
+operation drops ``o_issue_valid`` and goes back to READY. This costs one issue slot, and only when
+a return and a pick of its line or set fall in the same cycle.
+
+Maintenance and internal entries are neither held nor waiters. A maintenance operation carries a
+set rather than a line, and it is returned for a held way. An internal operation invalidates the
+way of a failed fill, and that tracker closes only when the operation commits. Requests of the
+line can be asleep waiting for that close, so holding the internal operation behind them would
+deadlock.
 
 Retry
 =====
@@ -216,6 +270,12 @@ The bound is checked by an assertion in every RD, WB, ST and MT entry, with a co
 cleared whenever the entry is not eligible or is picked and that does not advance in class IN
 cycles.
 
+The line and set rules leave the bound as it is, because they only make an entry ineligible and
+the bound counts eligible cycles. They cannot deadlock either. Every hold points to an older entry
+that waits for a tracker close or for a write-back entry to be freed. Those events come from the
+memory side and from class IN, which is never held, so the oldest waiter always wakes and is
+issued again within the bound, which releases the entries held behind it.
+
 Assertions
 ==========
 
@@ -227,13 +287,19 @@ Assertions
    * - ``awl_ingress``
      - a request always finds a free entry of its class; owed credits plus entries in use never
        exceed the class size; no issue to a stalled tag bank; no two operations to one line in P0
-       to P4 (maintenance excepted); error response and both completions stay stable until taken;
+       to P4 (maintenance excepted); no RD, WB or ST issue while an older entry of its line waits
+       after ``RET_LINE_BUSY``; no issue that may allocate while an older entry of its set waits
+       after ``RET_SET_FULL``; the wait flags of the entries equal a separate record of returns
+       and issues, against which the two rules are checked with a direct compare of lines; error
+       response and both completions stay stable until taken;
        maintenance and internal operations stay valid and stable until taken; a commit names an
        entry in PIPE; a slot release names a committed write that waits for one; write data only
        for entries in DATA; the issue register and the entry in PICK agree; a reservation never
        names a free entry; no credit before initialization has ended
    * - ``awl_ingress_entry``
      - starvation bound
+   * - ``awl_ingress_order``
+     - at most one entry accepted per port and cycle
    * - ``awl_ingress_pick``
      - at most one entry picked, only an eligible one, and some entry picked whenever one is
        eligible
@@ -241,10 +307,27 @@ Assertions
      - ``last`` on beat 1 only; never more waiting writes than slots; slot numbers in range; beat 1
        only for a waiting write
 
+Two cover points show that the rules were exercised: a READY entry that is held
+(``awl_ingress_entry``), and an issue dropped by the hold check alone (``awl_ingress``).
+
 Verification status
 ===================
 
 The unit has no testbench of its own. Verilator ``--lint-only -Wall`` and slang were run on it
-alone at the default, layout and formal parameters and at small credit counts, and Yosys
-elaboration found no latch, loop, undriven or multiply driven net. Its behaviour, including the
-starvation assertion, is checked by the top-level tests.
+alone at the default parameters and at small credit counts, and on the whole slice at the default,
+layout and formal parameters. Yosys elaboration of the slice found no latch, loop, undriven or
+multiply driven net. Its behaviour, including the starvation and issue rule assertions, is checked
+by the top-level tests.
+
+With the line and set rules in place we ran these top-level tests, which all passed:
+
+- at the small size, ``cex_line_order``, ``cex_set_order``, ``cex_class_order``, ``cex_reserve``,
+  ``cex_wake_from_issue``, ``random_traffic`` (seeds 1 to 4), ``credits_classes``,
+  ``corner_credit_cycling``, ``corner_last_resource``, ``review_part_full_wb_full``,
+  ``reset_mid_traffic`` (seeds 1 and 2), ``smoke_paths``, ``p1_line_sleeper`` and
+  ``p2_set_sleeper``;
+- at full size, ``smoke_paths``, ``corner_set_all_held`` and the three performance tests.
+
+The cover points were hit in ``p1_line_sleeper``, ``p2_set_sleeper``, ``cex_line_order``,
+``cex_set_order`` and ``random_traffic`` (seed 1). The issue dropped by the hold check was seen in
+all of them except the two ``cex`` tests.

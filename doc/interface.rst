@@ -443,8 +443,8 @@ Where requests meet
        not allocate
    * - read to a line whose evicted dirty copy is in the write-back buffer (full line)
      - answered from the write-back buffer without allocation, as long as that entry's B has not
-       arrived. After its B the entry takes no new forward, and the read misses with a tracker
-       whose AXI read waits until the entry is freed.
+       arrived. After its B the entry takes no new forward, and the read is returned with
+       ``RET_LINE_BUSY`` and replays once the entry is freed.
    * - read to a line with a partial write-around in the write-back buffer
      - a tracker is allocated, and its AXI read waits until that entry's B has arrived
    * - write or stash to a line in the write-back buffer
@@ -704,11 +704,15 @@ Issue rules (``awl_ingress``)
 - Classes RD, WB, ST and MT share the pipeline by weighted round robin with weights from
   ``ARB_WEIGHT`` (a weight of 0 counts as 1). Class IN has priority over all.
 - Within a class, woken entries go oldest first, ahead of entries that have never issued.
-- An entry is not issued while an older entry of any class that was returned for its line
-  (``RET_LINE_BUSY``) still waits, asleep or woken and not yet replayed, and an entry that misses
-  in a set is not issued while an older entry returned with ``RET_SET_FULL`` for that set still
-  waits. Without these two rules a younger read can take the line's new tracker or the set's freed
-  way at every close, and the older request can starve (the protocol models show both cases).
+- An RD, WB or ST entry is not issued while an older RD, WB or ST entry that was returned for its
+  line (``RET_LINE_BUSY``) still waits, asleep or woken and not yet replayed. A read, a full-line
+  write, or a full-line stash with stash mode not off is not issued while an older RD, WB or ST
+  entry returned with ``RET_SET_FULL`` for its set still waits. Ingress cannot know at issue
+  whether an entry will hit, so the second rule holds every entry that may allocate. Maintenance
+  and internal operations are neither held nor waited for, because a fill-error operation held
+  behind a line sleeper would keep that line's tracker open. Without these two rules a younger
+  read can take the line's new tracker or the set's freed way at every close, and the older
+  request can starve (the protocol models show both cases).
 - An entry that has been eligible for 128 cycles without issue becomes urgent. Urgent entries go
   oldest first, ahead of the weighted round robin, so every RD, WB, ST and MT entry issues within
   ``128 + N - 1`` eligible cycles, ``N`` being the sum of the RD, WB and ST credits and
@@ -775,8 +779,9 @@ Trackers, write-back entries and memory (``awl_mshr``, ``awl_axi``)
 
 - Search: ``i_lk_line``/``i_lk_set`` in P1, results registered for P2. ``o_lk_trk_mergeable``
   means the tracker is open, not sealed and has fewer than four readers. ``o_lk_wb_fwd_ok`` means a
-  full-line entry whose B has not arrived. A read that finds an entry without ``o_lk_wb_fwd_ok``
-  allocates a tracker with ``trk_wait_wb``, which sends its AR once the entry is freed. ``o_lk_held_ways`` are the ways of the set held by open
+  full-line entry whose B has not arrived. A read that finds a partial entry allocates a tracker
+  with ``trk_wait_wb``, which sends its AR once the entry is freed. A read that finds a full-line
+  entry after its B is returned with ``RET_LINE_BUSY``. ``o_lk_held_ways`` are the ways of the set held by open
   trackers.
 - ``o_trk_free``, ``o_wb_free``, ``o_trk_sealed`` are registered state vectors.
 - A tracker is sealed when its fill has arrived (``i_fill_done_valid``), and closes on

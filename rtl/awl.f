@@ -9,6 +9,7 @@ rtl/prim/awl_ram_sp.sv
 rtl/awl_ingress_wdata.sv
 rtl/awl_ingress_pick.sv
 rtl/awl_ingress_entry.sv
+rtl/awl_ingress_order.sv
 rtl/awl_ingress.sv
 rtl/awl_tagpipe_first.sv
 rtl/awl_tagpipe_keys.sv

@@ -118,6 +118,7 @@ module awl_ingress
   localparam int BASE_MT = BASE_ST + ST_CREDITS;
   localparam int BASE_IN = BASE_MT + MT_DEPTH;
   localparam int ENTRIES = BASE_IN + IN_DEPTH;
+  localparam int REQUESTS = BASE_MT;  // RD, WB and ST entries
   localparam int ENTRY_W = $clog2(ENTRIES);
   localparam int CREDIT_W = SLOT_W + 1;
   localparam int STAGES = 4;  // P1 to P4
@@ -212,6 +213,10 @@ module awl_ingress
   logic [ENTRIES-1:0] bank_idle;
   logic [ENTRIES-1:0] want_trk_vec;
   logic [ENTRIES-1:0] want_wb_vec;
+  logic [ENTRIES-1:0] line_wait_vec;
+  logic [ENTRIES-1:0] set_wait_vec;
+  logic [ENTRIES-1:0] may_alloc_vec;
+  logic [ENTRIES-1:0] held_vec;
   logic [ENTRIES-1:0] ans_owed_vec;
   logic [ENTRIES-1:0] log_owed_vec;
   logic [ENTRIES-1:0] pipe_vec;
@@ -261,6 +266,8 @@ module awl_ingress
   pipe_op_t                           issue_op_r;
   logic                               issue_mt;
   logic                               issue_cancel;
+  logic                               issue_stall;
+  logic                               issue_hold;
   logic     [ STAGES-1:0]             stage_valid_r;
   logic     [ STAGES-1:0]             stage_mt_r;
   logic     [ STAGES-1:0][LINE_W-1:0] stage_line_r;
@@ -268,10 +275,11 @@ module awl_ingress
   assign issue_mt = (issue_op_r.cls == CLS_MT);
 
   // The tag pipeline may raise a bank stall after the pick, so the stall is checked again here and
-  // the op goes back to its entry instead of issuing.
-  assign issue_cancel = issue_valid_r && i_tag_bank_stall[tag_bank_of(
-      issue_op_r.line[SET_IDX_W-1:0], SET_W
-  )];
+  // the op goes back to its entry instead of issuing. The hold is checked again too, because an
+  // older entry returned by the commit of the pick cycle was not yet marked as waiting.
+  assign issue_stall = i_tag_bank_stall[tag_bank_of(issue_op_r.line[SET_IDX_W-1:0], SET_W)];
+  assign issue_hold = ((held_vec & pick_state_vec) != '0);
+  assign issue_cancel = issue_valid_r && (issue_stall || issue_hold);
   assign o_issue_valid = issue_valid_r && !issue_cancel;
   assign o_issue_op = issue_op_r;
 
@@ -437,15 +445,52 @@ module awl_ingress
                       ((stash_fire && stash_pred_valid) ? stash_pred_cand : '0) |
                       ((i_in_valid && o_in_ready) ? in_pred_cand : '0);
 
-  // SAME-LINE SEARCH AT ACCEPT
+  // LINE AND SET ORDER
+  logic [REQUESTS-1:0][  LINE_W-1:0] request_line;
+  logic [REQUESTS-1:0][REQUESTS-1:0] request_older;
+  logic [REQUESTS-1:0]               port_same;
+  logic [REQUESTS-1:0]               request_held;
+
+  for (genvar i = 0; i < REQUESTS; i++) begin : g_request
+    assign request_line[i]  = entry_op[i].line;
+    assign request_older[i] = older[i][REQUESTS-1:0];
+  end
+
+  awl_ingress_order #(
+      .SETS   (SETS),
+      .BASE_ST(BASE_ST),
+      .ENTRIES(REQUESTS)
+  ) u_order (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_accept    (accept_vec[REQUESTS-1:0]),
+      .i_core_line (core_line),
+      .i_stash_line(stash_line),
+      .i_entry_line(request_line),
+      .o_port_same (port_same),
+      .i_older     (request_older),
+      .i_line_wait (line_wait_vec[REQUESTS-1:0]),
+      .i_set_wait  (set_wait_vec[REQUESTS-1:0]),
+      .i_may_alloc (may_alloc_vec[REQUESTS-1:0]),
+      .o_held      (request_held)
+  );
+
+  // Maintenance and internal ops are never held. A failed fill closes its tracker only when its
+  // internal op commits, and requests of its line may be waiting for that close.
+  assign held_vec = {{(ENTRIES - REQUESTS) {1'b0}}, request_held};
+
+  // Maintenance and internal entries never take part in the set rule.
+  logic unused_may_alloc;
+  assign unused_may_alloc = ^may_alloc_vec[ENTRIES-1:REQUESTS];
+
   for (genvar j = 0; j < ENTRIES; j++) begin : g_same
     if (j < BASE_ST) begin : g_core
-      assign core_same[j]  = (entry_op[j].line == core_line);
+      assign core_same[j]  = port_same[j];
       assign stash_same[j] = 1'b0;
       assign in_same[j]    = 1'b0;
     end else if (j < BASE_MT) begin : g_stash
       assign core_same[j]  = 1'b0;
-      assign stash_same[j] = (entry_op[j].line == stash_line);
+      assign stash_same[j] = port_same[j];
       assign in_same[j]    = 1'b0;
     end else if (j < BASE_IN) begin : g_maint
       assign core_same[j]  = 1'b0;
@@ -631,6 +676,7 @@ module awl_ingress
         .i_tag_bank_busy  (i_tag_bank_busy),
         .i_tag_bank_stall (i_tag_bank_stall),
         .i_bank_room      (bank_room),
+        .i_held           (held_vec[i]),
         .i_commit_ret     (commit_ret[i]),
         .i_commit_done    (commit_done[i]),
         .i_commit_any     (commit_any),
@@ -659,6 +705,9 @@ module awl_ingress
         .o_urgent         (urgent_vec[i]),
         .o_want_trk       (want_trk_vec[i]),
         .o_want_wb        (want_wb_vec[i]),
+        .o_line_wait      (line_wait_vec[i]),
+        .o_set_wait       (set_wait_vec[i]),
+        .o_may_alloc      (may_alloc_vec[i]),
         .o_ans_owed       (ans_owed_vec[i]),
         .o_log_owed       (log_owed_vec[i]),
         .o_in_pipe        (pipe_vec[i]),
@@ -1060,6 +1109,67 @@ module awl_ingress
   endproperty
   assert property (p_no_credit_before_run)
   else $error("awl_ingress: credit returned before initialization ended");
+
+  // Issue rules, checked against a separate record of returns and a direct compare of lines
+  localparam logic [ENTRIES-1:0] MASK_REQUEST = MASK_RD | MASK_WB | MASK_ST;
+
+  logic [ENTRIES-1:0] check_line_wait_r;
+  logic [ENTRIES-1:0] check_set_wait_r;
+  logic [ENTRIES-1:0] check_issued;
+  logic [ENTRIES-1:0] check_line_ahead;
+  logic [ENTRIES-1:0] check_set_ahead;
+  logic               check_request;
+  logic               check_alloc;
+
+  assign check_issued = o_issue_valid ? (ENTRIES'(1) << issue_idx_r) : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_line_wait_r <= '0;
+      check_set_wait_r  <= '0;
+    end else begin
+      check_line_wait_r <= (check_line_wait_r & ~check_issued & ~accept_vec) |
+          ((i_commit.reason == RET_LINE_BUSY) ? (commit_ret & MASK_REQUEST) : '0);
+      check_set_wait_r <= (check_set_wait_r & ~check_issued & ~accept_vec) |
+          ((i_commit.reason == RET_SET_FULL) ? (commit_ret & MASK_REQUEST) : '0);
+    end
+  end
+
+  for (genvar j = 0; j < ENTRIES; j++) begin : g_rule_check
+    assign check_line_ahead[j] = check_line_wait_r[j] && older[issue_idx_r][j] &&
+        (entry_op[j].line == o_issue_op.line);
+    assign check_set_ahead[j] = check_set_wait_r[j] && older[issue_idx_r][j] &&
+        (entry_op[j].line[SET_W-1:0] == o_issue_op.line[SET_W-1:0]);
+  end
+
+  assign check_request = MASK_REQUEST[issue_idx_r];
+  assign check_alloc = (o_issue_op.op == OP_READ) || ((o_issue_op.op == OP_WRITE_FULL) &&
+                                                      ((o_issue_op.cls != CLS_ST) ||
+                                                       o_issue_op.stash));
+
+  property p_line_waiter_first;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (o_issue_valid && check_request) |-> (check_line_ahead == '0);
+  endproperty
+  assert property (p_line_waiter_first)
+  else $error("awl_ingress: issue while an older entry waits for the same line");
+
+  property p_set_waiter_first;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (o_issue_valid && check_request && check_alloc) |-> (check_set_ahead == '0);
+  endproperty
+  assert property (p_set_waiter_first)
+  else $error("awl_ingress: allocating issue while an older entry waits for a way of the set");
+
+  property p_waiter_record;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    ((line_wait_vec ^ check_line_wait_r) | (set_wait_vec ^ check_set_wait_r)) == '0;
+  endproperty
+  assert property (p_waiter_record)
+  else $error("awl_ingress: entry wait flags disagree with the record of returns");
+
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) issue_valid_r && issue_hold &&
+                  !issue_stall);
 `endif
 
 endmodule

@@ -36,6 +36,7 @@ module awl_ingress_entry
     input logic [ TAG_BANKS-1:0] i_tag_bank_busy,
     input logic [ TAG_BANKS-1:0] i_tag_bank_stall,
     input logic [DATA_BANKS-1:0] i_bank_room,
+    input logic                  i_held,
 
     // COMMIT AND EVENTS
     input logic                  i_commit_ret,
@@ -68,6 +69,9 @@ module awl_ingress_entry
     output logic     o_urgent,
     output logic     o_want_trk,
     output logic     o_want_wb,
+    output logic     o_line_wait,
+    output logic     o_set_wait,
+    output logic     o_may_alloc,
     output logic     o_ans_owed,
     output logic     o_log_owed,
     output logic     o_in_pipe,
@@ -79,6 +83,7 @@ module awl_ingress_entry
   localparam int SET_W = $clog2(SETS);
   localparam bit WRITE = (CLS == CLS_WB) || (CLS == CLS_ST);
   localparam bit ORDERED = (CLS != CLS_MT);
+  localparam bit REQUEST = (CLS == CLS_RD) || WRITE;
 
   typedef enum logic [2:0] {
     E_FREE  = 3'd0,
@@ -112,6 +117,10 @@ module awl_ingress_entry
   logic                           want_trk_nxt;
   logic                           want_wb_r;
   logic                           want_wb_nxt;
+  logic                           line_wait_r;  // returned for its line, not yet reissued
+  logic                           line_wait_nxt;
+  logic                           set_wait_r;  // returned for a full set, not yet reissued
+  logic                           set_wait_nxt;
   logic                           tail_r;
   logic                           tail_nxt;
   logic                           pred_valid_r;
@@ -140,7 +149,8 @@ module awl_ingress_entry
   assign tag_bank = tag_bank_of(op_r.line[SET_IDX_W-1:0], SET_W);
   assign data_bank = data_bank_of(op_r.line[SET_IDX_W-1:0]);
   assign line_hit_now = ORDERED && i_issue_valid && !i_issue_mt && (op_r.line == i_issue_line);
-  assign blocked = ORDERED && (line_hit_now || (shadow_r != '0) || pred_valid_r);
+  assign blocked = (ORDERED && (line_hit_now || (shadow_r != '0) || pred_valid_r)) ||
+      (REQUEST && i_held);
   assign o_eligible = (state_r == E_READY) && !blocked && !i_tag_bank_stall[tag_bank] &&
       i_bank_room[data_bank];
   assign o_bank_idle = !i_tag_bank_busy[tag_bank];
@@ -157,6 +167,8 @@ module awl_ingress_entry
     seen_wb_nxt = seen_wb_r || i_evt_wb_free;
     want_trk_nxt = want_trk_r;
     want_wb_nxt = want_wb_r;
+    line_wait_nxt = line_wait_r;
+    set_wait_nxt = set_wait_r;
     tail_nxt = tail_r && !i_tail_taken;
     pred_valid_nxt = pred_valid_r && !(i_commit_any && (i_commit_idx == pred_r));
     pred_nxt = pred_r;
@@ -180,6 +192,8 @@ module awl_ingress_entry
           wake_wb_nxt = 1'b0;
           want_trk_nxt = 1'b0;
           want_wb_nxt = 1'b0;
+          line_wait_nxt = 1'b0;
+          set_wait_nxt = 1'b0;
           tail_nxt = ORDERED && !i_acc_err;
           pred_valid_nxt = i_acc_pred_valid;
           pred_nxt = i_acc_pred;
@@ -216,17 +230,25 @@ module awl_ingress_entry
       end
 
       E_PICK: begin
-        state_nxt = i_issue_cancel ? E_READY : E_PIPE;
+        if (i_issue_cancel) begin
+          state_nxt = E_READY;
+        end else begin
+          state_nxt = E_PIPE;
+          line_wait_nxt = 1'b0;
+          set_wait_nxt = 1'b0;
+        end
       end
 
       // An event seen since issue wakes the entry as soon as it is returned.
       E_PIPE: begin
         if (i_commit_ret) begin
-          retried_nxt  = 1'b1;
-          wake_trk_nxt = i_wake_trk;
-          wake_wb_nxt  = i_wake_wb;
-          want_trk_nxt = want_trk_r || (i_commit_reason == RET_TRK_FULL);
-          want_wb_nxt  = want_wb_r || (i_commit_reason == RET_WB_FULL);
+          retried_nxt   = 1'b1;
+          wake_trk_nxt  = i_wake_trk;
+          wake_wb_nxt   = i_wake_wb;
+          want_trk_nxt  = want_trk_r || (i_commit_reason == RET_TRK_FULL);
+          want_wb_nxt   = want_wb_r || (i_commit_reason == RET_WB_FULL);
+          line_wait_nxt = REQUEST && (i_commit_reason == RET_LINE_BUSY);
+          set_wait_nxt  = REQUEST && (i_commit_reason == RET_SET_FULL);
           if ((!i_wake_trk && !i_wake_wb) || (i_wake_trk && seen_trk_nxt) ||
               (i_wake_wb && seen_wb_nxt)) begin
             state_nxt = E_READY;
@@ -279,6 +301,8 @@ module awl_ingress_entry
       seen_wb_r <= 1'b0;
       want_trk_r <= 1'b0;
       want_wb_r <= 1'b0;
+      line_wait_r <= 1'b0;
+      set_wait_r <= 1'b0;
       tail_r <= 1'b0;
       pred_valid_r <= 1'b0;
       pred_r <= '0;
@@ -299,6 +323,8 @@ module awl_ingress_entry
       seen_wb_r <= seen_wb_nxt;
       want_trk_r <= want_trk_nxt;
       want_wb_r <= want_wb_nxt;
+      line_wait_r <= line_wait_nxt;
+      set_wait_r <= set_wait_nxt;
       tail_r <= tail_nxt;
       pred_valid_r <= pred_valid_nxt;
       pred_r <= pred_nxt;
@@ -335,6 +361,12 @@ module awl_ingress_entry
   assign o_urgent = wait_r[WAIT_W-1];
   assign o_want_trk = want_trk_r;
   assign o_want_wb = want_wb_r;
+  assign o_line_wait = line_wait_r;
+  assign o_set_wait = set_wait_r;
+
+  // A partial write never allocates, and neither does a stash while the stash mode is off.
+  assign o_may_alloc = REQUEST && ((op_r.op == OP_READ) || ((op_r.op == OP_WRITE_FULL) &&
+                                                            ((CLS != CLS_ST) || op_r.stash)));
   assign o_ans_owed = ans_owed_r;
   assign o_log_owed = log_owed_r;
   assign o_in_pipe = (state_r == E_PIPE);
@@ -359,6 +391,10 @@ module awl_ingress_entry
       end else if (!i_pick_internal) begin
         starve_r <= starve_r + 1;
       end
+    end
+
+    if (REQUEST) begin : g_held_cover
+      cover property (@(posedge i_clk) disable iff (!i_rst_n) (state_r == E_READY) && i_held);
     end
 
     property p_starvation_bound;
