@@ -12,7 +12,8 @@ buffer, forwarding window, searches and reservations. Both run under rumur.
 ``make model`` installs rumur when it is missing, generates and compiles each verifier, runs every
 configuration below and fails on an error, a crash or a run past five minutes.
 ``make -C model counterexamples`` clears one rule at a time and passes only if each verifier then
-reports its counterexample. Neither target is part of CI.
+reports its counterexample. It also runs ``cex_single_reservation``, which changes no rule and
+reports the open finding below. Neither target is part of CI.
 
 What the models check
 =====================
@@ -33,7 +34,8 @@ The message model also checks:
 - Memory order: no AR for a line is issued while a write-back entry holds it.
 - Starvation: a request that waits for a resource or a line loses its replay to a younger request
   at most twice (``LOSS_MAX``). A lost replay is one that ends asleep again after a younger request
-  took what it waited for.
+  took what it waited for. With the single reservation per pool this fails at two read and two
+  write entries on three lines (see "Open finding").
 
 The pipeline model also checks that the row each decision is made from is the row after every
 earlier commit, and that an operation that changes tag state finds its tracker and write-back
@@ -46,19 +48,49 @@ Each ingress entry accepts a request of its class, issues it, and sleeps with a 
 commit cannot complete. A commit decides from the current tag state, trackers and write-back
 entries and does everything at once: hit, merge, forward, tracker and way allocation, victim
 eviction, write-through, write-around and clean. The victim and the allocate policy of a miss are
-free choices, so every replacement and partition policy is covered. Trackers issue AR at
-allocation, or at the B of the partial entry they wait for. R returns in any order across
-trackers. In ``awl_msgs_errors`` it may carry an RRESP error, which answers every reader with ERR
-and keeps the way held until an internal operation invalidates it and the tracker frees. A
-write-back entry is issued (AW and W), the memory takes the data then, and B comes later. Forwards are answered from the entry's data at any time before it is
-freed.
+free choices, so every replacement and partition policy is covered. Return reasons are taken in
+the order of the tag pipeline: line busy, set full, tracker pool full, write-back pool full.
+
+Trackers issue AR at allocation, or once the write-back entry of their line is freed. R returns
+in any order across trackers. In ``awl_msgs_errors`` it may carry an RRESP error, which answers
+every reader with ERR and keeps the way held until an internal operation invalidates it and the
+tracker frees. A write-back entry is issued (AW and W), the memory takes the data then, and B
+comes later. A full-line entry answers forwards until its B has arrived. In the model a read that
+finds it after its B misses, and its tracker waits for the entry to be freed.
+
+The ingress side follows the interface specification (sections "Reservation and return" and
+"Issue rules"):
+
+- A sleeper wakes on its event. A tracker close wakes every sleeper for a full set, a full tracker
+  pool or a busy line, and a freed write-back entry wakes every sleeper for a full write-back pool
+  or a busy line, whatever the line.
+- Each pool has one reservation. It names the oldest uncommitted entry that has been returned for
+  want of that pool, and it stays with that entry until the entry commits, whatever its later
+  returns. While it is held, any other request needs two free members of the pool. The model
+  raises it in the same step as the return, without the one-cycle delay of the register in
+  ``awl_ingress``.
+- A request is not issued while an older request of its class to its line is uncommitted, or
+  while an older request of any class that was returned for its line still waits, asleep or woken
+  and not yet replayed.
+- A request that misses is not issued while an older request returned for a full set still waits.
+  The model has one set, and a request misses when its line has no valid way without an open
+  tracker. Hits go past such a sleeper. With ``HOLD_MAY_ALLOC`` the rule holds instead every read
+  and full-line write, hit or miss, and no partial write, which is how ``awl_ingress`` builds it.
+- Among the requests of a class that these rules allow, woken ones go oldest first and ahead of
+  requests that have never issued. Arbitration across classes is free, so the weighted round robin
+  and the urgent pick are not relied on.
 
 Data is tracked as an age per copy (newest, older, or corrupt) rather than as values. A write
 makes every other copy of its line older, a partial write merges correctly only into the newest
 copy, and a write-around merges into memory only when memory holds the version it was made
 against. A read checks the age of the copy it returns.
 
-The model runs at three sizes. All have one set, two trackers and two write-back entries.
+Ingress entries, lines, ways, trackers and write-back entries are scalarsets, so rumur explores
+one state for each set of states that differ only by a renaming of them. An entry keeps its class
+as a field for this reason. Idle records are undefined.
+
+The model runs at four sizes, two of them also with the set rule as built. All have one set, two
+trackers and two write-back entries.
 
 .. list-table::
    :header-rows: 1
@@ -73,22 +105,40 @@ The model runs at three sizes. All have one set, two trackers and two write-back
      - 3, 2
      - 2, 1
      - merges, forwards after B
-     - 237,752
-     - 31 s
+     - 129,818
+     - 28 s
    * - ``awl_msgs_writes``
      - 3, 2
      - 1, 2
      - same-class write order
-     - 364,847
-     - 52 s
+     - 236,565
+     - 53 s
    * - ``awl_msgs_errors``
      - 2, 1
      - 2, 1
      - RRESP errors, cleans, more trackers than ways
-     - 90,903
-     - 7 s
+     - 50,200
+     - 6 s
+   * - ``awl_msgs_four``
+     - 2, 1
+     - 2, 2
+     - two requests of each class together
+     - 101,210
+     - 17 s
+   * - ``awl_msgs_errors_hold``
+     - 2, 1
+     - 2, 1
+     - as ``awl_msgs_errors``, set rule as built
+     - 51,718
+     - 5 s
+   * - ``awl_msgs_four_hold``
+     - 2, 1
+     - 2, 2
+     - as ``awl_msgs_four``, set rule as built
+     - 103,387
+     - 14 s
 
-Run times are for two verifier threads on the development machine, including the liveness pass.
+Run times are for two verifier threads on a shared, loaded machine, including the liveness pass.
 
 It leaves out:
 
@@ -101,8 +151,9 @@ It leaves out:
 - the merge limit of four, which is two here. With two read entries no tracker fills up, so a read
   that sleeps on a full tracker is covered only through the path it shares with a write that
   sleeps on the line;
-- more than three ingress entries. Two read and two write entries together did not finish within
-  five minutes.
+- two read and two write entries on three lines. That size finds the overtaking case below within
+  four minutes, but its full run, which would be needed to check the other properties there, does
+  not finish within five minutes.
 
 Pipeline model
 ==============
@@ -129,7 +180,8 @@ interlock allows.
   its issue.
 
 The check of the forwarding is direct. A ghost row follows every commit, and the row that P3
-decides from must equal it.
+decides from must equal it. Entries and lines are scalarsets, and ways, trackers and write-back
+entries are not, because the victim pick and the allocation take the lowest free one.
 
 .. list-table::
    :header-rows: 1
@@ -144,25 +196,25 @@ decides from must equal it.
      - 2
      - hits that change the replacement bit only
      - full
-     - 507,031
-     - 37 s
+     - 327,824
+     - 57 s
    * - ``awl_pipe_noalloc``
      - 2
      - no-allocate reads, so trackers can run out while ways are free
      - full
-     - 1,100,513
-     - 80 s
+     - 734,428
+     - 106 s
    * - ``awl_pipe_three``
      - 3
      - three operations in flight
-     - 18 rules
-     - 2,437,467
-     - 60 s
+     - 21 rules
+     - 1,767,621
+     - 118 s
 
 All have three lines, two ways, two trackers and two write-back entries. ``awl_pipe_three`` is a
-bounded run without the liveness check, because the full run did not finish in five minutes. Its
-depth of 18 rules (accepts and cycles) holds the pipeline counterexamples found, the longest of
-which has 17.
+bounded run without the liveness check, because the full run did not finish in five minutes (it
+had reached 2.4 million states with 214,000 still queued). Its depth of 21 rules (accepts and
+cycles) holds the pipeline counterexamples found, the longest of which has 17.
 
 It leaves out:
 
@@ -171,7 +223,11 @@ It leaves out:
   slots;
 - data values. The ghost row check stands for them, since the message model covers the data
   movement of each decision;
-- RRPV beyond one bit. A hit sets the bit and a victim pick clears the others.
+- RRPV beyond one bit. A hit sets the bit and a victim pick clears the others;
+- the single reservation of each pool and every issue rule except the same-line interlock. P3
+  counts the free trackers and write-back entries only, and the issue choice is free. This covers
+  every arbitration order, but not the blocking that the reservation and the issue rules add,
+  which the message model checks.
 
 Decisions made for the models
 =============================
@@ -181,10 +237,20 @@ Decisions made for the models
   entry. The message model checks the second rule as an assertion.
 - New entries of a class issue in acceptance order, and woken entries go first, oldest first.
   Arbitration across classes is free, so the weighted round robin is not relied on.
-- A freed tracker or write-back entry is reserved for the oldest waiting request that holds no
-  reservation of that kind, so several reservations can be held at once. The ingress unit keeps a
-  single reservation per pool, for the oldest waiter. Only the first form was run.
-- A set-full sleeper wakes on every tracker close of its set.
+- Each pool has a single reservation, as in ``awl_ingress``. The form checked before, with a
+  freed tracker or write-back entry reserved for the oldest waiter that held none, so that several
+  reservations could be held at once, is no longer in the model.
+- "Misses" in the set rule is read as the lookup outcome: no valid way of the line without an open
+  tracker. Merges, forwards, write-arounds and writes to a busy line count as misses. Ingress
+  cannot know this outcome at issue and holds every request that may allocate (a read or a
+  full-line write). That form holds hits that the wording lets pass and lets partial writes pass,
+  which never take a way. Both forms are run.
+- A set-full sleeper wakes on every tracker close, and a line sleeper on every tracker close and
+  every freed write-back entry.
+- A read that finds a full-line write-back entry after its B allocates a tracker whose AR waits
+  until the entry is freed. The interface specification and the tag pipeline return such a read
+  with ``RET_LINE_BUSY`` instead, so it replays once the entry is freed. The earlier model checked
+  that form, and both pass.
 - The memory performs a write when AW and W are sent and a read when R returns. No AR for a line
   may be outstanding while a write to it is, which the message model asserts.
 - A newer row write replaces a buffered write of the same row. The buffer thus holds at most one
@@ -215,12 +281,13 @@ Each rule is a constant ``FIX_...`` in its model. Clearing it reproduces the cou
      - Two reads take turns forwarding from a full-line write-back entry after its B. The forward
        count never returns to zero, so the entry is never freed and a write to the line sleeps
        forever.
-     - Once its B has arrived, an entry takes no new forward. A later read sleeps until the entry
-       is freed and then misses.
+     - Once its B has arrived, an entry takes no new forward. A later read misses, and its
+       tracker sends AR after the entry is freed.
    * - ``cex_reserve``
      - A read miss with a dirty victim sleeps for a write-back entry. Each freed entry is taken
        by a younger write-around of the write class before the read replays.
-     - A freed tracker or write-back entry is reserved for the oldest request waiting for one.
+     - While a pool is reserved, its last free member is kept for the oldest request returned for
+       want of it.
    * - ``cex_line_order``
      - A write sleeps on the tracker of a no-allocate read miss. When it closes, a younger
        no-allocate read of the line opens a new tracker before the write replays, again and
@@ -255,3 +322,46 @@ Before the read merged the buffer, we tried counting a buffer drain as a window 
 With a window of P4 and one earlier cycle it passed the two-entry model (402,870 states) and a
 bounded run of three entries to 20 rules (3,729,115 states). We kept the read merge, which is the
 rule of the tag pipeline notes (section "Tag banks").
+
+Open finding
+============
+
+``cex_single_reservation`` runs the message model with two read and two write entries, three lines
+and one way, and the rules as specified. It finds a request that loses its replay three times
+(2,877,525 states, 271 s, close to the limit). The case, as seen at the slice ports:
+
+#. Both write-back entries are busy (a write-through and a write-around). A full-line write W to
+   line B, whose partition does not allocate, is returned with ``RET_WB_FULL`` and takes the
+   write-back reservation.
+#. A no-allocate read of line B misses and opens a tracker, and its AXI R is held back.
+#. An entry frees. W replays, finds the tracker of B and sleeps with ``RET_LINE_BUSY``. It keeps
+   the reservation until it commits.
+#. A read R of line A misses, and its victim (line C, written by a full-line write) is dirty, so
+   it needs a write-back entry. One is free but reserved, so R is returned with ``RET_WB_FULL``.
+#. Whenever both entries are free, a younger partial write to line A takes one as a write-around
+   before R replays, and R is returned again.
+
+R should commit after a bounded number of returns. It is returned for as long as the read of B waits for R data, however many younger write-arounds pass
+it. A reservation whose holder sleeps for another reason helps no other waiter, and the second
+waiter of a pool has no bound of its own. The same search with the reservation moved to the
+oldest request whose last return was for that pool also failed (a younger holder is picked after
+an older waiter, which then loses its replays), so that variant was dropped.
+
+The directed test for this case runs on the small build (four ways, four write-back entries):
+
+- Partition 1 is set to no-allocate, and ``ARB_WEIGHT`` gives the WB class the larger weight.
+- Four full-line writes fill one set with dirty lines. Four partial writes to uncached lines take
+  every write-back entry, and the AXI memory holds their B.
+- W (full-line, partition 1) to line B is sent, then a read of B in partition 1, whose R the
+  memory holds for 2,000 cycles. One B is then released.
+- R reads a fifth line of the dirty set. From then on the core sends a partial write to that line
+  whenever it has seen a completion, and the memory returns B after 20 cycles.
+
+The test passes when R is answered before the fill of B returns. With the rule as specified it is
+answered only after that fill, once W has committed.
+
+We propose to go back to one reservation per waiting request: a freed tracker or write-back entry
+is reserved for the oldest request returned for that pool that holds none, and a request without
+a reservation takes one only while more are free than are reserved. That form passed the
+three-entry configurations. It was not run at this size, because the full run does not finish
+within five minutes.

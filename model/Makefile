@@ -5,11 +5,17 @@ CFLAGS := -O2 -mcx16
 
 # CONFIGURATIONS
 
-# The message model runs at three sizes, each a few constants away from the
+# The message model runs at four sizes, each a few constants away from the
 # defaults in awl_msgs.m (two readers and one writer).
 MSGS_WRITES := -e 's/^\(  RD_ENTRIES:\) 2;/\1 1;/' -e 's/^\(  WR_ENTRIES:\) 1;/\1 2;/'
+MSGS_FOUR := -e 's/^\(  WR_ENTRIES:\) 1;/\1 2;/' -e 's/^\(  LINES:\) 3;/\1 2;/' \
+             -e 's/^\(  WAYS:\) 2;/\1 1;/'
 MSGS_ERRORS := -e 's/^\(  LINES:\) 3;/\1 2;/' -e 's/^\(  WAYS:\) 2;/\1 1;/' \
                -e 's/^\(  READ_ERRORS:\) false;/\1 true;/' -e 's/^\(  CLEANS:\) false;/\1 true;/'
+
+# The set rule as awl_ingress builds it, holding every read and full-line
+# write of the set, runs at the two sizes with one way.
+HOLD := -e 's/^\(  HOLD_MAY_ALLOC:\) false;/\1 true;/'
 
 # The pipeline model runs with two entries in full, with no-allocate reads,
 # and with three entries to a bounded depth, where its liveness check is
@@ -17,16 +23,24 @@ MSGS_ERRORS := -e 's/^\(  LINES:\) 3;/\1 2;/' -e 's/^\(  WAYS:\) 2;/\1 1;/' \
 PIPE_NOALLOC := -e 's/^\(  NOALLOC_READS:\) false;/\1 true;/' \
                 -e 's/^\(  REPLACEMENT:\) true;/\1 false;/'
 PIPE_THREE := -e 's/^\(  ENTRIES:\) 2;/\1 3;/' -e '/^-- PROGRESS/,$$d'
-PIPE_THREE_DEPTH := 18
+PIPE_THREE_DEPTH := 21
 
 clear = -e 's/^\(  FIX_$(1):\) true;/\1 false;/'
 
-CHECKS := awl_msgs awl_msgs_writes awl_msgs_errors awl_pipe awl_pipe_noalloc awl_pipe_three
+# Two readers and two writers on three lines and one way find a request that
+# loses its replays to younger ones while the single reservation of its pool
+# is held by an entry asleep for another reason. The liveness pass is left
+# out to keep the search within the time limit.
+MSGS_OVERTAKE := -e 's/^\(  WR_ENTRIES:\) 1;/\1 2;/' -e 's/^\(  WAYS:\) 2;/\1 1;/' \
+                 -e '/^-- PROGRESS/,$$d'
+
+CHECKS := awl_msgs awl_msgs_writes awl_msgs_errors awl_msgs_four awl_msgs_errors_hold \
+          awl_msgs_four_hold awl_pipe awl_pipe_noalloc awl_pipe_three
 
 # Each rule under test, cleared at the size that shows its counterexample.
 COUNTEREXAMPLES := cex_class_order cex_late_forward cex_reserve cex_line_order \
                    cex_set_order cex_wake_from_issue cex_reserve_counts_p4 cex_window \
-                   cex_window_depth
+                   cex_window_depth cex_single_reservation
 
 .PHONY: all counterexamples rumur clean
 .SECONDARY:
@@ -49,6 +63,12 @@ $(BUILD)/awl_msgs_writes.m: awl_msgs.m | $(BUILD)
 	sed $(MSGS_WRITES) $< > $@
 $(BUILD)/awl_msgs_errors.m: awl_msgs.m | $(BUILD)
 	sed $(MSGS_ERRORS) $< > $@
+$(BUILD)/awl_msgs_four.m: awl_msgs.m | $(BUILD)
+	sed $(MSGS_FOUR) $< > $@
+$(BUILD)/awl_msgs_errors_hold.m: awl_msgs.m | $(BUILD)
+	sed $(MSGS_ERRORS) $(HOLD) $< > $@
+$(BUILD)/awl_msgs_four_hold.m: awl_msgs.m | $(BUILD)
+	sed $(MSGS_FOUR) $(HOLD) $< > $@
 $(BUILD)/awl_pipe.m: awl_pipe.m | $(BUILD)
 	cp $< $@
 $(BUILD)/awl_pipe_noalloc.m: awl_pipe.m | $(BUILD)
@@ -75,6 +95,8 @@ $(BUILD)/cex_window.m: awl_pipe.m | $(BUILD)
 	sed $(PIPE_THREE) $(call clear,READ_SEES_BUFFER) $< > $@
 $(BUILD)/cex_window_depth.m: awl_pipe.m | $(BUILD)
 	sed -e 's/^\(  WINDOW:\) 3;/\1 2;/' $< > $@
+$(BUILD)/cex_single_reservation.m: awl_msgs.m | $(BUILD)
+	sed $(MSGS_OVERTAKE) $< > $@
 
 # VERIFIERS
 

@@ -8,10 +8,11 @@ const
   READERS: 2;         -- merge limit, four in the design
   RD_ENTRIES: 2;
   WR_ENTRIES: 1;      -- write class, which also carries the cleans
-  ENTRIES: 3;
+  ENTRIES: RD_ENTRIES + WR_ENTRIES;
   READ_ERRORS: false; -- RRESP may report an error
   CLEANS: false;      -- the write class may issue cleans
   LOSS_MAX: 2;        -- replays that a request may lose to younger ones
+  HOLD_MAY_ALLOC: false;  -- the set rule holds reads and full-line writes, hit or miss
 
   -- data ages: newest write, older, or a corrupt merge
   STALE: 1;
@@ -29,7 +30,7 @@ type
   WayT: scalarset(WAYS);
   TrkT: scalarset(TRACKERS);
   WbT: scalarset(WBUFS);
-  EntryT: 0..ENTRIES - 1;
+  EntryT: scalarset(ENTRIES);
   RankT: 0..ENTRIES - 1;
   AgeT: 0..GARBAGE;
   LossT: 0..LOSS_MAX + 1;
@@ -38,27 +39,35 @@ type
   ClassT: enum { C_RD, C_WB };
   OpT: enum { OP_READ, OP_FULL, OP_PARTIAL, OP_CLEAN };
   EntryState: enum { E_IDLE, E_READY, E_SLEEP, E_FILL, E_FWD };
-  Reason: enum { R_TRK, R_WB, R_SET, R_LINE_TRK, R_LINE_WB };
-  TrkState: enum { T_FREE, T_RESV, T_WAIT_B, T_AR_SENT, T_INVAL };
-  WbState: enum { W_FREE, W_RESV, W_READY, W_ISSUED, W_B_DONE };
+  Reason: enum { R_LINE, R_SET, R_TRK, R_WB };
+  TrkState: enum { T_FREE, T_WAIT_WB, T_AR_SENT, T_INVAL };
+  WbState: enum { W_FREE, W_READY, W_ISSUED, W_B_DONE };
   WbKind: enum { K_VICTIM, K_THROUGH, K_AROUND, K_CLEAN };
 
   EntryRec: record
+    cls: ClassT;          -- fixed at start
     st: EntryState;
     op: OpT;
     line: LineT;
     rank: RankT;          -- arrival order of uncommitted entries
     slept: boolean;
-    why: Reason;          -- while asleep or woken
-    on_trk: TrkT;
-    on_wb: WbT;
+    why: Reason;          -- last return reason
+    want_trk: boolean;    -- returned for a tracker since accept
+    want_wb: boolean;     -- returned for a write-back entry since accept
+    on_trk: TrkT;         -- fill it waits for
+    on_wb: WbT;           -- entry it forwards from
     overtaken: boolean;   -- a younger request took what it waits for
     losses: LossT;
   end;
 
+  -- one reservation per pool, for the entry named
+  ResvRec: record
+    on: boolean;
+    e: EntryT;
+  end;
+
   TrkRec: record
     st: TrkState;
-    owner: EntryT;        -- reservation
     line: LineT;
     alloc: boolean;
     way: WayT;
@@ -75,7 +84,6 @@ type
 
   WbRec: record
     st: WbState;
-    owner: EntryT;        -- reservation
     line: LineT;
     kind: WbKind;
     data: AgeT;
@@ -85,6 +93,8 @@ type
 
 var
   entry: array [EntryT] of EntryRec;
+  resv_trk: ResvRec;
+  resv_wb: ResvRec;
   trk: array [TrkT] of TrkRec;
   way: array [WayT] of WayRec;
   wb: array [WbT] of WbRec;
@@ -92,18 +102,9 @@ var
 
 -- CLASSES
 
-function ClassOf(e: EntryT): ClassT;
-begin
-  if e < RD_ENTRIES then
-    return C_RD;
-  else
-    return C_WB;
-  endif;
-end;
-
 function OpAllowed(e: EntryT; op: OpT): boolean;
 begin
-  if ClassOf(e) = C_RD then
+  if entry[e].cls = C_RD then
     return op = OP_READ;
   else
     return op = OP_FULL | op = OP_PARTIAL | (CLEANS & op = OP_CLEAN);
@@ -131,12 +132,12 @@ end;
 
 function TrkOpen(t: TrkT): boolean;
 begin
-  return trk[t].st = T_WAIT_B | trk[t].st = T_AR_SENT | trk[t].st = T_INVAL;
+  return trk[t].st != T_FREE;
 end;
 
 function WbLive(b: WbT): boolean;
 begin
-  return wb[b].st = W_READY | wb[b].st = W_ISSUED | wb[b].st = W_B_DONE;
+  return wb[b].st != W_FREE;
 end;
 
 function HasTrk(x: LineT): boolean;
@@ -196,29 +197,63 @@ begin
   error "no way holds the line";
 end;
 
-function OwnsTrk(e: EntryT): boolean;
+-- A read to a full-line entry whose B has arrived misses and waits for the
+-- entry to be freed.
+function Forwards(x: LineT): boolean;
+var b: WbT;
 begin
-  return exists t: TrkT do trk[t].st = T_RESV & trk[t].owner = e end;
+  if !HasWb(x) then
+    return false;
+  endif;
+  b := WbOfLine(x);
+  return wb[b].kind != K_AROUND & !(FIX_NO_LATE_FORWARD & wb[b].st = W_B_DONE);
 end;
 
-function OwnsWb(e: EntryT): boolean;
-begin
-  return exists b: WbT do wb[b].st = W_RESV & wb[b].owner = e end;
-end;
+-- POOLS
 
--- Resources open to entry e: its own reservation first, then a free one.
-function HasTrkFor(e: EntryT): boolean;
+function FreeTrks(): 0..TRACKERS;
+var n: 0..TRACKERS;
 begin
-  return OwnsTrk(e) | exists t: TrkT do trk[t].st = T_FREE end;
-end;
-
-function TrkFor(e: EntryT): TrkT;
-begin
+  n := 0;
   for t: TrkT do
-    if trk[t].st = T_RESV & trk[t].owner = e then
-      return t;
+    if trk[t].st = T_FREE then
+      n := n + 1;
     endif;
   endfor;
+  return n;
+end;
+
+function FreeWbs(): 0..WBUFS;
+var n: 0..WBUFS;
+begin
+  n := 0;
+  for b: WbT do
+    if wb[b].st = W_FREE then
+      n := n + 1;
+    endif;
+  endfor;
+  return n;
+end;
+
+function Holds(r: ResvRec; e: EntryT): boolean;
+begin
+  return r.on & r.e = e;
+end;
+
+-- While a pool is reserved, its last free member is kept for the holder,
+-- and any other request needs two free.
+function HasTrkFor(e: EntryT): boolean;
+begin
+  return FreeTrks() >= 2 | (FreeTrks() = 1 & (!resv_trk.on | resv_trk.e = e));
+end;
+
+function HasWbFor(e: EntryT): boolean;
+begin
+  return FreeWbs() >= 2 | (FreeWbs() = 1 & (!resv_wb.on | resv_wb.e = e));
+end;
+
+function FreeTrk(): TrkT;
+begin
   for t: TrkT do
     if trk[t].st = T_FREE then
       return t;
@@ -227,24 +262,50 @@ begin
   error "no tracker";
 end;
 
-function HasWbFor(e: EntryT): boolean;
+function FreeWb(): WbT;
 begin
-  return OwnsWb(e) | exists b: WbT do wb[b].st = W_FREE end;
-end;
-
-function WbFor(e: EntryT): WbT;
-begin
-  for b: WbT do
-    if wb[b].st = W_RESV & wb[b].owner = e then
-      return b;
-    endif;
-  endfor;
   for b: WbT do
     if wb[b].st = W_FREE then
       return b;
     endif;
   endfor;
   error "no write-back entry";
+end;
+
+-- Raises a reservation for the oldest uncommitted entry that has been
+-- returned for want of that pool, when none is held. It stays with that
+-- entry until the entry commits, whatever its later returns.
+function Wants(f: EntryT; r: Reason): boolean;
+begin
+  if !Uncommitted(f) then
+    return false;
+  elsif r = R_TRK then
+    return entry[f].want_trk;
+  else
+    return entry[f].want_wb;
+  endif;
+end;
+
+procedure Raise(var resv: ResvRec; r: Reason);
+begin
+  if FIX_RESERVE & !resv.on then
+    for f: EntryT do
+      if Wants(f, r) then
+        if !resv.on then
+          resv.on := true;
+          resv.e := f;
+        elsif entry[f].rank < entry[resv.e].rank then
+          resv.e := f;
+        endif;
+      endif;
+    endfor;
+  endif;
+end;
+
+procedure Reserve();
+begin
+  Raise(resv_trk, R_TRK);
+  Raise(resv_wb, R_WB);
 end;
 
 -- Decides whether an operation reaching commit now picks a victim way.
@@ -258,7 +319,7 @@ begin
   endif;
   switch entry[e].op
   case OP_READ:
-    return !HasWb(x) | wb[WbOfLine(x)].kind = K_AROUND;
+    return !Forwards(x);
   case OP_FULL:
     return !HasWb(x);
   else
@@ -296,12 +357,13 @@ end;
 
 -- ENTRIES
 
--- Entry e commits and leaves the uncommitted set.
+-- Entry e commits and leaves the uncommitted set, dropping any reservation
+-- it holds.
 procedure Retire(e: EntryT);
 var r: RankT;
 begin
   for f: EntryT do
-    if f != e & ClassOf(f) = ClassOf(e) & Uncommitted(f) then
+    if f != e & entry[f].cls = entry[e].cls & Uncommitted(f) then
       assert !(entry[f].rank < entry[e].rank & entry[f].line = entry[e].line)
         "requests of one class to one line commit out of arrival order";
     endif;
@@ -315,16 +377,29 @@ begin
       endif;
     endif;
   endfor;
+  if Holds(resv_trk, e) then
+    resv_trk.on := false;
+    undefine resv_trk.e;
+  endif;
+  if Holds(resv_wb, e) then
+    resv_wb.on := false;
+    undefine resv_wb.e;
+  endif;
   undefine entry[e].rank;
   undefine entry[e].slept;
   undefine entry[e].why;
+  undefine entry[e].want_trk;
+  undefine entry[e].want_wb;
   undefine entry[e].overtaken;
   undefine entry[e].losses;
 end;
 
 procedure Finish(e: EntryT);
+var c: ClassT;
 begin
+  c := entry[e].cls;
   undefine entry[e];
+  entry[e].cls := c;
   entry[e].st := E_IDLE;
 end;
 
@@ -332,11 +407,6 @@ end;
 function Waits(s: EntryT; r: Reason): boolean;
 begin
   return Uncommitted(s) & entry[s].slept & entry[s].why = r;
-end;
-
-function Asleep(s: EntryT; r: Reason): boolean;
-begin
-  return entry[s].st = E_SLEEP & entry[s].why = r;
 end;
 
 -- A replay that ends asleep again after a younger request took what it
@@ -353,19 +423,17 @@ begin
   entry[e].st := E_SLEEP;
   entry[e].slept := true;
   entry[e].why := r;
+  if r = R_TRK then
+    entry[e].want_trk := true;
+  elsif r = R_WB then
+    entry[e].want_wb := true;
+  endif;
 end;
 
-procedure Wake(e: EntryT);
-begin
-  entry[e].st := E_READY;
-  undefine entry[e].on_trk;
-  undefine entry[e].on_wb;
-end;
-
--- Entry s holds a reservation that already covers what it waits for.
+-- Entry s holds the reservation that covers what it waits for.
 function Covered(s: EntryT; r: Reason): boolean;
 begin
-  return (r = R_TRK & OwnsTrk(s)) | (r = R_WB & OwnsWb(s));
+  return (r = R_TRK & Holds(resv_trk, s)) | (r = R_WB & Holds(resv_wb, s));
 end;
 
 -- Marks every entry s, older than e, that waits for what e takes. A line
@@ -374,8 +442,7 @@ procedure NotePass(e: EntryT; r: Reason; x: LineT);
 begin
   for s: EntryT do
     if s != e & Waits(s, r) & !Covered(s, r) then
-      if entry[s].rank < entry[e].rank &
-         ((r != R_LINE_TRK & r != R_LINE_WB) | entry[s].line = x) then
+      if entry[s].rank < entry[e].rank & (r != R_LINE | entry[s].line = x) then
         entry[s].overtaken := true;
       endif;
     endif;
@@ -384,109 +451,43 @@ end;
 
 -- RELEASE
 
--- A freed tracker or write-back entry goes to the oldest request waiting for
--- one that holds no reservation of that kind yet.
-procedure ReleaseTrk(t: TrkT);
-var s: EntryT;
-var found: boolean;
+-- Every sleeper of a reason wakes on its event. A line sleeper wakes on
+-- either event, whatever the line.
+procedure WakeOn(trk_close: boolean);
 begin
-  undefine trk[t];
-  trk[t].st := T_FREE;
-  found := false;
   for f: EntryT do
-    if Waits(f, R_TRK) & !OwnsTrk(f) then
-      if !found then
-        s := f;
-        found := true;
-      elsif entry[f].rank < entry[s].rank then
-        s := f;
+    if entry[f].st = E_SLEEP then
+      if entry[f].why = R_LINE |
+         (trk_close & (entry[f].why = R_SET | entry[f].why = R_TRK)) |
+         (!trk_close & entry[f].why = R_WB) then
+        entry[f].st := E_READY;
       endif;
     endif;
   endfor;
-  if FIX_RESERVE & found then
-    trk[t].st := T_RESV;
-    trk[t].owner := s;
-    Wake(s);
-  elsif !FIX_RESERVE then
-    for f: EntryT do
-      if Asleep(f, R_TRK) then
-        Wake(f);
-      endif;
-    endfor;
-  endif;
 end;
 
 procedure CloseTrk(t: TrkT);
 begin
-  for f: EntryT do
-    if Asleep(f, R_SET) then
-      Wake(f);
-    elsif Asleep(f, R_LINE_TRK) then
-      if entry[f].on_trk = t then
-        Wake(f);
-      endif;
-    endif;
-  endfor;
-  ReleaseTrk(t);
+  undefine trk[t];
+  trk[t].st := T_FREE;
+  WakeOn(true);
 end;
 
+-- A tracker that waits for the entry sends its AR once the entry is freed.
 procedure ReleaseWb(b: WbT);
-var s: EntryT;
-var found: boolean;
 begin
   undefine wb[b];
   wb[b].st := W_FREE;
-  found := false;
-  for f: EntryT do
-    if Waits(f, R_WB) & !OwnsWb(f) then
-      if !found then
-        s := f;
-        found := true;
-      elsif entry[f].rank < entry[s].rank then
-        s := f;
-      endif;
-    endif;
-  endfor;
-  if FIX_RESERVE & found then
-    wb[b].st := W_RESV;
-    wb[b].owner := s;
-    Wake(s);
-  elsif !FIX_RESERVE then
-    for f: EntryT do
-      if Asleep(f, R_WB) then
-        Wake(f);
-      endif;
-    endfor;
-  endif;
-end;
-
-procedure FreeWb(b: WbT);
-begin
-  for f: EntryT do
-    if Asleep(f, R_LINE_WB) then
-      if entry[f].on_wb = b then
-        Wake(f);
-      endif;
-    endif;
-  endfor;
-  ReleaseWb(b);
-end;
-
--- A reservation that the replay did not use goes to the next waiting
--- request. Entry e has left the uncommitted set by then, so it cannot take
--- the reservation back.
-procedure DropReservations(e: EntryT);
-begin
   for t: TrkT do
-    if trk[t].st = T_RESV & trk[t].owner = e then
-      ReleaseTrk(t);
+    if trk[t].st = T_WAIT_WB then
+      if trk[t].wait_wb = b then
+        undefine trk[t].wait_wb;
+        assert !HasWb(trk[t].line) "AR issued while a write-back entry holds the line";
+        trk[t].st := T_AR_SENT;
+      endif;
     endif;
   endfor;
-  for b: WbT do
-    if wb[b].st = W_RESV & wb[b].owner = e then
-      ReleaseWb(b);
-    endif;
-  endfor;
+  WakeOn(false);
 end;
 
 -- ALLOCATION
@@ -496,7 +497,7 @@ var b: WbT;
 begin
   assert !HasWb(x) "second write-back entry for one line";
   NotePass(e, R_WB, x);
-  b := WbFor(e);
+  b := FreeWb();
   undefine wb[b];
   wb[b].st := W_READY;
   wb[b].line := x;
@@ -522,12 +523,6 @@ begin
   way[w].valid := false;
 end;
 
-procedure IssueAr(t: TrkT);
-begin
-  assert !HasWb(trk[t].line) "AR issued while a write-back entry holds the line";
-  trk[t].st := T_AR_SENT;
-end;
-
 procedure AllocTrk(e: EntryT; x: LineT; alloc: boolean; w: WayT);
 var t: TrkT;
 begin
@@ -536,7 +531,7 @@ begin
   if alloc then
     assert !Pending(w) "two trackers hold one way";
   endif;
-  t := TrkFor(e);
+  t := FreeTrk();
   undefine trk[t];
   trk[t].st := T_AR_SENT;
   trk[t].line := x;
@@ -549,10 +544,8 @@ begin
     way[w].dirty := false;
   endif;
   if HasWb(x) then
-    trk[t].st := T_WAIT_B;
+    trk[t].st := T_WAIT_WB;
     trk[t].wait_wb := WbOfLine(x);
-  else
-    IssueAr(t);
   endif;
   entry[e].on_trk := t;
 end;
@@ -560,7 +553,8 @@ end;
 -- COMMIT
 
 -- Commits entry e or puts it to sleep. The choice of victim w and of the
--- allocate policy matters only where PicksWay holds.
+-- allocate policy matters only where PicksWay holds. Return reasons are
+-- taken in the order line busy, set full, tracker full, write-back full.
 procedure Commit(e: EntryT; w: WayT; alloc: boolean);
 var x: LineT;
 var t: TrkT;
@@ -576,16 +570,14 @@ begin
     if HasTrk(x) then
       t := TrkOfLine(x);
       if trk[t].st = T_INVAL | trk[t].readers = READERS then
-        Sleep(e, R_LINE_TRK);
-        entry[e].on_trk := t;
+        Sleep(e, R_LINE);
         return;
       endif;
       trk[t].readers := trk[t].readers + 1;
-      NotePass(e, R_LINE_TRK, x);
+      NotePass(e, R_LINE, x);
       Retire(e);
       entry[e].st := E_FILL;
       entry[e].on_trk := t;
-      DropReservations(e);
       return;
     endif;
 
@@ -594,42 +586,35 @@ begin
       assert way[WayOf(x)].data = 0 "read hit returns stale data";
       Retire(e);
       Finish(e);
-      DropReservations(e);
       return;
     endif;
 
     -- forward from a full-line entry
     if HasWb(x) then
       b := WbOfLine(x);
-      if wb[b].kind != K_AROUND then
-        if FIX_NO_LATE_FORWARD & wb[b].st = W_B_DONE then
-          Sleep(e, R_LINE_WB);
-          entry[e].on_wb := b;
-          return;
+      if wb[b].kind != K_AROUND & wb[b].st = W_B_DONE & !FIX_NO_LATE_FORWARD then
+        if wb[b].late <= LOSS_MAX then
+          wb[b].late := wb[b].late + 1;
         endif;
-        if wb[b].st = W_B_DONE then
-          if wb[b].late <= LOSS_MAX then
-            wb[b].late := wb[b].late + 1;
-          endif;
-          assert wb[b].late <= LOSS_MAX "forwards keep a drained write-back entry alive";
-        endif;
+        assert wb[b].late <= LOSS_MAX "forwards keep a drained write-back entry alive";
+      endif;
+      if Forwards(x) then
         wb[b].fwd := wb[b].fwd + 1;
-        NotePass(e, R_LINE_WB, x);
+        NotePass(e, R_LINE, x);
         Retire(e);
         entry[e].st := E_FWD;
         entry[e].on_wb := b;
-        DropReservations(e);
         return;
       endif;
     endif;
 
-    -- miss, which waits for a partial entry's B when there is one
-    if !HasTrkFor(e) then
-      Sleep(e, R_TRK);
-      return;
-    endif;
+    -- miss, which waits for a write-back entry of its line to be freed
     if alloc & !AnyCandidate() then
       Sleep(e, R_SET);
+      return;
+    endif;
+    if !HasTrkFor(e) then
+      Sleep(e, R_TRK);
       return;
     endif;
     if alloc & VictimNeedsWb(w) & !HasWbFor(e) then
@@ -640,23 +625,16 @@ begin
       Evict(e, w);
     endif;
     AllocTrk(e, x, alloc, w);
-    NotePass(e, R_LINE_TRK, x);
+    NotePass(e, R_LINE, x);
     t := entry[e].on_trk;
     Retire(e);
     entry[e].st := E_FILL;
     entry[e].on_trk := t;
-    DropReservations(e);
     return;
 
   case OP_FULL, OP_PARTIAL:
-    if HasTrk(x) then
-      Sleep(e, R_LINE_TRK);
-      entry[e].on_trk := TrkOfLine(x);
-      return;
-    endif;
-    if HasWb(x) then
-      Sleep(e, R_LINE_WB);
-      entry[e].on_wb := WbOfLine(x);
+    if HasTrk(x) | HasWb(x) then
+      Sleep(e, R_LINE);
       return;
     endif;
 
@@ -679,7 +657,7 @@ begin
         return;
       endif;
       BumpLine(x);
-      NotePass(e, R_LINE_WB, x);
+      NotePass(e, R_LINE, x);
       if entry[e].op = OP_PARTIAL then
         AllocWb(e, x, K_AROUND, 0);
       else
@@ -722,7 +700,6 @@ begin
   -- writes and cleans are done at commit
   Retire(e);
   Finish(e);
-  DropReservations(e);
 end;
 
 -- INVARIANTS
@@ -777,14 +754,29 @@ invariant "no read of a line while its write is outstanding"
     (trk[t].st = T_AR_SENT & wb[b].st = W_ISSUED) -> trk[t].line != wb[b].line
   end end;
 
+invariant "a reservation names an uncommitted entry"
+  (resv_trk.on -> Uncommitted(resv_trk.e)) & (resv_wb.on -> Uncommitted(resv_wb.e));
+
 -- START
 
 startstate
+var n: 0..ENTRIES;
 begin
+  n := 0;
   for e: EntryT do
     undefine entry[e];
     entry[e].st := E_IDLE;
+    if n < RD_ENTRIES then
+      entry[e].cls := C_RD;
+    else
+      entry[e].cls := C_WB;
+    endif;
+    n := n + 1;
   endfor;
+  undefine resv_trk;
+  resv_trk.on := false;
+  undefine resv_wb;
+  resv_wb.on := false;
   for t: TrkT do
     undefine trk[t];
     trk[t].st := T_FREE;
@@ -814,41 +806,65 @@ ruleset e: EntryT; op: OpT; x: LineT do
     entry[e].op := op;
     entry[e].line := x;
     entry[e].slept := false;
+    entry[e].want_trk := false;
+    entry[e].want_wb := false;
     entry[e].overtaken := false;
     entry[e].losses := 0;
   end;
 end;
 
--- New entries of a class issue in arrival order, and woken entries go oldest
--- first and ahead of new entries of their class. The FIX rules hold a
--- request back while an older request is uncommitted on its line in its own
--- class, waits for its line in any class, or waits for a way of its set.
-function Eligible(e: EntryT): boolean;
+-- The issue rules. A request is held back while an older request of its
+-- class to its line is uncommitted, or an older request of any class that
+-- was returned for its line still waits. A request that misses is held back
+-- while an older request returned for a full set still waits. With one set,
+-- every request is in that set.
+function SetHeld(e: EntryT): boolean;
+begin
+  if HOLD_MAY_ALLOC then
+    return entry[e].op = OP_READ | entry[e].op = OP_FULL;
+  else
+    return !HitWay(entry[e].line);
+  endif;
+end;
+
+function Allowed(e: EntryT): boolean;
 begin
   if entry[e].st != E_READY then
     return false;
   endif;
   for f: EntryT do
     if f != e & Uncommitted(f) then
-      if ClassOf(f) = ClassOf(e) & entry[f].st = E_READY then
-        if entry[f].slept = entry[e].slept & entry[f].rank < entry[e].rank then
+      if entry[f].rank < entry[e].rank then
+        if FIX_CLASS_ORDER & entry[f].cls = entry[e].cls & entry[f].line = entry[e].line then
           return false;
         endif;
-        if entry[f].slept & !entry[e].slept then
+        if FIX_LINE_ORDER & entry[f].line = entry[e].line & Waits(f, R_LINE) then
+          return false;
+        endif;
+        if FIX_SET_ORDER & Waits(f, R_SET) & SetHeld(e) then
           return false;
         endif;
       endif;
-      if entry[f].rank < entry[e].rank then
-        if FIX_CLASS_ORDER & ClassOf(f) = ClassOf(e) & entry[f].line = entry[e].line then
-          return false;
-        endif;
-        if FIX_LINE_ORDER & entry[f].line = entry[e].line &
-           (Waits(f, R_LINE_TRK) | Waits(f, R_LINE_WB)) then
-          return false;
-        endif;
-        if FIX_SET_ORDER & Waits(f, R_SET) then
-          return false;
-        endif;
+    endif;
+  endfor;
+  return true;
+end;
+
+-- Among the entries of a class that the rules allow, woken entries go oldest
+-- first and ahead of entries that have never issued. Arbitration across
+-- classes is free.
+function Eligible(e: EntryT): boolean;
+begin
+  if !Allowed(e) then
+    return false;
+  endif;
+  for f: EntryT do
+    if f != e & entry[f].cls = entry[e].cls & Allowed(f) then
+      if entry[f].slept = entry[e].slept & entry[f].rank < entry[e].rank then
+        return false;
+      endif;
+      if entry[f].slept & !entry[e].slept then
+        return false;
       endif;
     endif;
   endfor;
@@ -863,6 +879,7 @@ ruleset e: EntryT; w: WayT; alloc: boolean do
   ==>
   begin
     Commit(e, w, alloc);
+    Reserve();
   end;
 end;
 
@@ -941,18 +958,10 @@ ruleset b: WbT do
   ==>
   begin
     if wb[b].fwd = 0 then
-      FreeWb(b);
+      ReleaseWb(b);
     else
       wb[b].st := W_B_DONE;
     endif;
-    for t: TrkT do
-      if trk[t].st = T_WAIT_B then
-        if trk[t].wait_wb = b then
-          undefine trk[t].wait_wb;
-          IssueAr(t);
-        endif;
-      endif;
-    endfor;
   end;
 end;
 
@@ -970,7 +979,7 @@ ruleset e: EntryT do
     wb[b].fwd := wb[b].fwd - 1;
     Finish(e);
     if wb[b].st = W_B_DONE & wb[b].fwd = 0 then
-      FreeWb(b);
+      ReleaseWb(b);
     endif;
   end;
 end;

@@ -24,8 +24,7 @@ type
   TrkIdx: 0..TRACKERS;    -- TRACKERS is none
   WbT: 0..WBUFS - 1;
   WbIdx: 0..WBUFS;        -- WBUFS is none
-  EntryT: 0..ENTRIES - 1;
-  EntryIdx: 0..ENTRIES;   -- ENTRIES is none
+  EntryT: scalarset(ENTRIES);
   StageT: 0..STAGES - 1;
   HistT: 1..WINDOW - 1;
   AgeT: 0..2;             -- cycles since an allocation, saturating
@@ -614,15 +613,16 @@ begin
   return exists s: StageT do pipe[s].full & entry[pipe[s].e].line = x end;
 end;
 
--- One clock cycle. Parameter iss picks the entry to issue (ENTRIES for a
--- bubble), and ct and fb pick a tracker that closes and a write-back entry
--- that frees at the end of the cycle (TRACKERS and WBUFS for none).
-ruleset iss: EntryIdx; ct: TrkIdx; fb: WbIdx do
+-- One clock cycle. Parameter go says whether entry iss issues, and ct and fb
+-- pick a tracker that closes and a write-back entry that frees at the end of
+-- the cycle (TRACKERS and WBUFS for none). A bubble fires once per entry, to
+-- the same state.
+ruleset iss: EntryT; go: boolean; ct: TrkIdx; fb: WbIdx do
   rule "cycle"
-    (iss = ENTRIES | (entry[iss].st = E_READY & !LineInPipe(entry[iss].line))) &
+    (!go | (entry[iss].st = E_READY & !LineInPipe(entry[iss].line))) &
     (ct = TRACKERS | trk[ct].open) &
     (fb = WBUFS | wb[fb].live) &
-    (iss != ENTRIES | ct != TRACKERS | fb != WBUFS | wbuf.full |
+    (go | ct != TRACKERS | fb != WBUFS | wbuf.full |
      exists s: StageT do pipe[s].full end)
   ==>
   var p4row: RowSlot;
@@ -707,7 +707,7 @@ ruleset iss: EntryIdx; ct: TrkIdx; fb: WbIdx do
     pipe[0].full := false;
 
     -- P0 issue
-    if iss != ENTRIES then
+    if go then
       pipe[0].full := true;
       pipe[0].e := iss;
       entry[iss].st := E_PIPE;
