@@ -212,6 +212,39 @@ Tests
        read-only registers, partial strobes, a second maintenance command while one runs, the four
        maintenance kinds under traffic, exact occupancy after invalidates without traffic,
        single-bit data error, tag parity error on a clean and on a dirty line
+   * - ``p1_line_sleeper``
+     - small
+     - a full-line write, a partial write, a fifth read and a full-line stash, each returned with
+       ``RET_LINE_BUSY`` by the tracker of a no-allocate read whose R is held, while younger reads,
+       writes and stashes of the line keep arriving; the request is returned at least once, no
+       younger operation of the line issues between its return and its replay, and it commits
+       within the wake bound below
+   * - ``p2_set_sleeper``
+     - small
+     - every way of a set held by read misses, R held and then slow (60-cycle latency, half of the
+       R cycles stalled); a full-line write, a read, a full-line stash and a read, each returned
+       with ``RET_SET_FULL`` while younger read misses, full-line writes and stashes of the set keep
+       arriving; no younger operation allocates a way of the set while it waits, and it commits
+       within the wake bound below
+   * - ``stash_mode_accept``
+     - small
+     - full-line stash misses accepted in one stash mode sleep on the tracker of a no-allocate
+       read of their line while ``CTRL.STASH_MODE`` is changed, for six pairs of modes; allocation,
+       write-through, the later memory read and the hint follow the mode at acceptance
+   * - ``credit_return``
+     - small
+     - eight read hits with every response held: all commit and their RD credits come back before
+       any response is taken; eight full-line write hits with completions held, then eight stash
+       hits with stash completions held: all commit, no WB (ST) credit comes back ahead of its
+       completion, and requests of the other classes complete meanwhile
+   * - ``arb_weights``
+     - small
+     - read, full-line write and stash hits keep the RD, WB and ST classes waiting, and
+       back-to-back maintenance walks keep the MT class waiting; in the middle of each walk (24
+       cycles left out at each end) the picks of each class are counted from the commit record,
+       after one settling walk, over at least 2,000 cycles for each ``ARB_WEIGHT`` of 0x1111,
+       0x2112, 0x0000 (weights of 0 count as 1) and 0x1112; each class must be within 0.04 of its
+       share of the weights, at 0.9 picks per cycle or more
    * - ``perf_read_hits``
      - full
      - 4,096 lines warmed, then random read hits with no backpressure for 20,000 cycles after a
@@ -226,6 +259,19 @@ Tests
        other 12 ways streaming misses; B's hit rate over 20,000 cycles alone and with A, from the
        ``HIT_COUNT`` register, which only B can raise because A never reads a line twice; with A it
        must be at least 95% of B alone
+
+Sleeping requests
+-----------------
+
+The tests of the issue rules follow one request through the commit record by its class, source and
+tag, and take the age of every request from the cycle it was accepted. A younger operation that
+commits more than five cycles after the followed request's latest return was picked while that
+request waited: P0 to P4 take four cycles, and we allow one pick made in the cycle of the return.
+
+The wake bound is measured from the last R beat of the first fill of the line (P1) or of the set
+(P2) after the request slept. It is 201 cycles: the issue bound of 163 eligible cycles, 6 cycles
+for the wake, the pick and P0 to P4, and 32 cycles that we allow for the fill to close its tracker,
+for which the specification gives no figure. No class IN operation runs in these tests.
 
 Requirements and review findings
 ================================
@@ -259,6 +305,10 @@ Requirements and review findings
      - ``corner_fill_interleave``
    * - DR-6, double-bit error then a merge
      - ``corner_ecc_poison``
+   * - P1, a request starved by younger requests of its line
+     - ``p1_line_sleeper``, ``cex_line_order``
+   * - P2, a miss starved by younger misses of its set
+     - ``p2_set_sleeper``, ``cex_set_order``
    * - DR-7, DR-8, DR-9
      - not visible at the ports; the tag pipeline unit test and the synthesis and layout runs
    * - reset under traffic and an access in the first cycle after reset
@@ -285,7 +335,16 @@ than 16 bursts in flight):
 - single-bit, double-bit and tag parity errors (``registers``, ``corner_ecc_poison``);
 - maintenance of all four kinds under traffic, during the walk, and cut by a reset
   (``registers``, ``reset_first_cycle``, ``reset_mid_traffic``);
-- misroute with the check on and off, reserved opcodes on both ports (``credits_classes``).
+- misroute with the check on and off, reserved opcodes on both ports (``credits_classes``);
+- a request returned with ``RET_LINE_BUSY`` in each of the RD, WB and ST classes while younger
+  requests of its line arrive (``p1_line_sleeper``);
+- a miss returned with ``RET_SET_FULL`` while younger misses of its set arrive
+  (``p2_set_sleeper``);
+- a stash asleep across a change of the stash mode (``stash_mode_accept``);
+- RD credits returned while every response is held, and WB and ST credits held back by their
+  completions (``credit_return``);
+- all four arbitrated classes waiting at every pick, under four weight settings
+  (``arb_weights``).
 
 Line and branch coverage of the RTL is collected by the coverage target once every unit runs at the
 top level.

@@ -1022,6 +1022,326 @@ module tb_top;
 
   // TESTS
 
+  // SLEEPER MONITOR
+
+  // Follows one request that a test expects to be returned and put to sleep, and flags every
+  // operation of a younger request that issues against the rule of the returned reason while it
+  // waits. Requests are told apart by class, source and tag, and aged by their acceptance cycle.
+  localparam int REQ_KEY_W = 3 + SRC_W + RTAG_W;
+  // P0 to P4, and one pick made in the cycle of a return, before the entry's state shows it
+  localparam int unsigned RETURN_SHADOW = 5;
+  localparam int unsigned OVERTAKES_SHOWN = 4;
+
+  // Issue bound of the specification, 128 + N - 1 eligible cycles
+  localparam int unsigned ISSUE_BOUND = 128 + RD_CREDITS + WB_CREDITS + ST_CREDITS + MT_DEPTH - 1;
+
+  // The specification gives no figure from the last R beat of a fill to the close of its tracker,
+  // so the tests allow 32 cycles for it. The other 6 cycles are the wake, the pick and P0 to P4.
+  localparam int unsigned FILL_CLOSE_CYCLES = 32;
+  localparam int unsigned WAKE_BOUND = FILL_CLOSE_CYCLES + ISSUE_BOUND + 6;
+
+  longint unsigned accept_cycle[logic [REQ_KEY_W-1:0]];
+  logic [LINE_W-1:0] ar_lines[1<<AXI_ID_W][$];  // lines of the open bursts of each read ID
+
+  bit sleep_watch = 1'b0;
+  logic [REQ_KEY_W-1:0] sleep_key;
+  ret_e sleep_reason;
+  logic [LINE_W-1:0] sleep_line;
+  longint unsigned sleep_accept;
+  int unsigned sleep_returns;  // returns with the followed reason
+  int unsigned sleep_other_returns;
+  bit sleep_waiting;
+  longint unsigned sleep_last_return;
+  longint unsigned sleep_fill;  // last R beat of the first fill that can wake it
+  longint unsigned sleep_commit;
+  int unsigned sleep_younger;  // younger requests of its line or set accepted while it slept
+  int unsigned sleep_overtakes;
+  string sleep_first_overtake;
+
+  function automatic logic [REQ_KEY_W-1:0] req_key(input cls_e cls, input logic [SRC_W-1:0] src,
+                                                   input logic [RTAG_W-1:0] tag);
+    return {3'(cls), src, tag};
+  endfunction
+
+  // A line meets the followed request when it is its line (line busy) or in its set (set full).
+  function automatic bit sleep_meets(input logic [LINE_W-1:0] line);
+    if (sleep_reason == RET_SET_FULL) return set_of(line) == set_of(sleep_line);
+    return line == sleep_line;
+  endfunction
+
+  function automatic string sleep_scope();
+    if (sleep_reason == RET_SET_FULL) return "set";
+    return "line";
+  endfunction
+
+  // Line busy: no younger operation of the line may issue. Set full: no younger miss of the set
+  // may allocate a way. Only the fields of those rules are read from the commit.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic bit sleep_breaks(input commit_t c);
+    if (!sleep_meets(c.op.line)) return 1'b0;
+    if (sleep_reason != RET_SET_FULL) return 1'b1;
+    return !c.ret && !c.hit && (c.occ_inc || (c.trk_alloc && c.trk_has_way));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic void note_accept(input cls_e cls, input logic [SRC_W-1:0] src,
+                                      input logic [RTAG_W-1:0] tag, input logic [LINE_W-1:0] line);
+    logic [REQ_KEY_W-1:0] key;
+    key = req_key(cls, src, tag);
+    accept_cycle[key] = cycle;
+    if (!sleep_watch) return;
+    if (key == sleep_key) sleep_accept = cycle;
+    else if (sleep_returns > 0 && sleep_commit == 0 && sleep_meets(line)) sleep_younger++;
+  endfunction
+
+  function automatic void note_commit(input commit_t c);
+    logic [REQ_KEY_W-1:0] key;
+    string outcome;
+    key = req_key(c.op.cls, c.op.src, c.op.rtag);
+    if (key == sleep_key) begin
+      if (c.ret && c.reason == sleep_reason) begin
+        sleep_returns++;
+        sleep_waiting = 1'b1;
+        sleep_last_return = cycle;
+      end else if (c.ret) begin
+        sleep_other_returns++;
+        sleep_waiting = 1'b0;
+      end else begin
+        sleep_commit  = cycle;
+        sleep_waiting = 1'b0;
+      end
+      return;
+    end
+
+    // Only an operation that commits more than RETURN_SHADOW cycles after the return was picked
+    // while the followed request slept.
+    if (!sleep_waiting || cycle <= sleep_last_return + longint'(RETURN_SHADOW)) return;
+    if (!(c.op.cls inside {CLS_RD, CLS_WB, CLS_ST}) || !accept_cycle.exists(key)) return;
+    if (accept_cycle[key] <= sleep_accept || !sleep_breaks(c)) return;
+    sleep_overtakes++;
+    if (c.ret) outcome = "returned";
+    else outcome = "committed";
+    if (sleep_overtakes <= OVERTAKES_SHOWN)
+      $display(
+          "tb_top: cycle %0d: class %0d src %0d tag %0d line %h, accepted in cycle %0d, %s while the followed request waits since cycle %0d",
+          cycle,
+          c.op.cls,
+          c.op.src,
+          c.op.rtag,
+          c.op.line,
+          accept_cycle[key],
+          outcome,
+          sleep_last_return
+      );
+    if (sleep_overtakes == 1)
+      sleep_first_overtake = $sformatf(
+          "class %0d src %0d tag %0d line %h accepted in cycle %0d, %s in cycle %0d",
+          c.op.cls,
+          c.op.src,
+          c.op.rtag,
+          c.op.line,
+          accept_cycle[key],
+          outcome,
+          cycle
+      );
+  endfunction
+
+  // PORT COUNTS
+
+  // Credits, answers and commits per class since the last clear_counts(). A write or stash credit
+  // must not come back ahead of the completions taken, which early_credits counts.
+  int unsigned rd_credits;
+  int unsigned wb_credits;
+  int unsigned st_credits;
+  int unsigned rd_commits;
+  int unsigned wb_commits;
+  int unsigned st_commits;
+  int unsigned rsp_taken;
+  int unsigned cmp_taken;
+  int unsigned scmp_taken;
+  int unsigned early_credits;
+
+  function automatic void clear_counts();
+    rd_credits = 0;
+    wb_credits = 0;
+    st_credits = 0;
+    rd_commits = 0;
+    wb_commits = 0;
+    st_commits = 0;
+    rsp_taken = 0;
+    cmp_taken = 0;
+    scmp_taken = 0;
+    early_credits = 0;
+  endfunction
+
+  function automatic void count_ports();
+    if (crd_rd) rd_credits++;
+    if (crd_wb) wb_credits++;
+    if (crd_st) st_credits++;
+    if (crsp_valid && crsp_ready && crsp_last) rsp_taken++;
+    if (ccmp_valid && ccmp_ready) cmp_taken++;
+    if (scmp_valid && scmp_ready) scmp_taken++;
+    if (commit.valid && !commit.ret) begin
+      if (commit.op.cls == CLS_RD) rd_commits++;
+      if (commit.op.cls == CLS_WB) wb_commits++;
+      if (commit.op.cls == CLS_ST) st_commits++;
+    end
+    if (wb_credits > cmp_taken || st_credits > scmp_taken) early_credits++;
+  endfunction
+
+  // ISSUE LOG
+
+  // Cycle and class of every operation leaving P4, returned or not, while logging is on. One
+  // operation is issued per commit record, so the log gives the arbiter's picks in order.
+  bit issue_log_on = 1'b0;
+  longint unsigned issue_cycles[$];
+  cls_e issue_classes[$];
+
+  // BACKLOG TRAFFIC
+
+  // Keeps the RD, WB and ST classes supplied with hits on resident lines, so that each has a
+  // request waiting at every pick.
+  logic [LINE_W-1:0] busy_read_lines[$];
+  logic [LINE_W-1:0] busy_write_lines[$];
+  logic [LINE_W-1:0] busy_stash_lines[$];
+  bit busy_stop = 1'b0;
+  bit busy_running = 1'b0;
+
+  task automatic run_busy();
+    busy_running = 1'b1;
+    while (!busy_stop) begin
+      if (u_core.queued_reads() < 8)
+        u_core.send(OPC_READ, addr_of(busy_read_lines[$urandom_range(busy_read_lines.size()-1)]),
+                    '0, '0, '0, SRC_W'($urandom_range(3)), -1, 0, last_id);
+      else if (u_core.outstanding() < RD_CREDITS + WB_CREDITS + 16)
+        u_core.send(OPC_WRITE_FULL, addr_of(
+                    busy_write_lines[$urandom_range(busy_write_lines.size()-1)]), random_line(), '1,
+                    '0, SRC_W'($urandom_range(3)), -1, 0, last_id);
+      if (u_stash.outstanding() < ST_CREDITS + 8)
+        u_stash.send(OPC_WRITE_FULL, addr_of(
+                     busy_stash_lines[$urandom_range(busy_stash_lines.size()-1)]), random_line(),
+                     '1, '0, SRC_W'($urandom_range(3)), -1, 1'b0, '0, 0, last_id);
+      @(posedge clk);
+    end
+    busy_running = 1'b0;
+  endtask
+
+  task automatic start_busy();
+    busy_stop = 1'b0;
+    fork
+      run_busy();
+    join_none
+  endtask
+
+  task automatic stop_busy();
+    busy_stop = 1'b1;
+    while (busy_running) @(posedge clk);
+  endtask
+
+  initial begin
+    clear_counts();
+    forever begin
+      @(posedge clk);
+      if (!rst_n) begin
+        foreach (ar_lines[i]) ar_lines[i].delete();
+      end else begin
+        count_ports();
+        if (issue_log_on && commit.valid) begin
+          issue_cycles.push_back(cycle);
+          issue_classes.push_back(commit.op.cls);
+        end
+        if (creq_valid && creq_ready)
+          note_accept(
+              (creq_opcode == OPC_WRITE_FULL || creq_opcode == OPC_WRITE_PART) ? CLS_WB : CLS_RD,
+              creq_src, creq_tag, creq_addr[ADDR_W-1:OFFSET_W]);
+        if (sreq_valid && sreq_ready)
+          note_accept(CLS_ST, sreq_src, sreq_tag, sreq_addr[ADDR_W-1:OFFSET_W]);
+        if (commit.valid && sleep_watch) note_commit(commit);
+        if (axi_arvalid && axi_arready) ar_lines[axi_arid].push_back(axi_araddr[ADDR_W-1:OFFSET_W]);
+        if (axi_rvalid && axi_rready && axi_rlast && ar_lines[axi_rid].size() > 0) begin
+          if (sleep_watch && sleep_returns > 0 && sleep_fill == 0 && sleep_meets(
+                  ar_lines[axi_rid][0]
+              ))
+            sleep_fill = cycle;
+          void'(ar_lines[axi_rid].pop_front());
+        end
+      end
+    end
+  end
+
+  // Call before the followed request is queued.
+  task automatic watch_sleeper(input cls_e cls, input logic [SRC_W-1:0] src,
+                               input logic [RTAG_W-1:0] tag, input ret_e reason,
+                               input logic [LINE_W-1:0] line);
+    sleep_key = req_key(cls, src, tag);
+    sleep_reason = reason;
+    sleep_line = line;
+    sleep_accept = '1;
+    sleep_returns = 0;
+    sleep_other_returns = 0;
+    sleep_waiting = 1'b0;
+    sleep_last_return = 0;
+    sleep_fill = 0;
+    sleep_commit = 0;
+    sleep_younger = 0;
+    sleep_overtakes = 0;
+    sleep_first_overtake = "";
+    sleep_watch = 1'b1;
+  endtask
+
+  // Returns once the followed request has been returned with its reason, or after the limit.
+  task automatic wait_sleep(input int unsigned limit);
+    longint unsigned stop_at;
+    stop_at = cycle + longint'(limit);
+    while (sleep_returns == 0 && sleep_commit == 0 && cycle < stop_at) @(posedge clk);
+  endtask
+
+  // Checks one followed request once it has committed, and returns whether it slept.
+  task automatic check_sleeper(input string what, output bit slept);
+    longint unsigned delay;
+    sleep_watch = 1'b0;
+    slept = sleep_returns > 0;
+    $display(
+        "tb_top: %s: %0d returns with reason %0d, %0d other returns, %0d younger requests of its %s accepted while it slept, %0d issued against the rule",
+        what, sleep_returns, sleep_reason, sleep_other_returns, sleep_younger, sleep_scope(),
+        sleep_overtakes);
+    if (!slept) begin
+      tb_error($sformatf(
+               "%s: never returned with reason %0d, the sleep was not reached", what, sleep_reason
+               ));
+      return;
+    end
+    tb_check(sleep_younger > 0, $sformatf("%s: no younger request arrived while it slept", what));
+    if (sleep_overtakes > 0)
+      tb_error($sformatf(
+               "%s: %0d younger operations issued while it waited, first: %s",
+               what,
+               sleep_overtakes,
+               sleep_first_overtake
+               ));
+    if (sleep_commit == 0) begin
+      tb_error($sformatf("%s: never committed", what));
+    end else if (sleep_fill == 0 || sleep_fill > sleep_commit) begin
+      tb_error($sformatf(
+               "%s: committed in cycle %0d with no fill of its %s before",
+               what,
+               sleep_commit,
+               sleep_scope()
+               ));
+    end else begin
+      delay = sleep_commit - sleep_fill;
+      $display(
+          "tb_top: %s: committed %0d cycles after the first fill that could wake it (bound %0d)",
+          what, delay, WAKE_BOUND);
+      tb_check(delay <= longint'(WAKE_BOUND), $sformatf(
+               "%s: committed %0d cycles after the first fill that could wake it, bound %0d",
+               what,
+               delay,
+               WAKE_BOUND
+               ));
+    end
+  endtask
+
   // Requests whose answers a test does not follow and registers of which it reads one field leave
   // variables and bits unused in the test bodies.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -1058,6 +1378,11 @@ module tb_top;
   `include "cex_reserve_counts_p4.svh"
   `include "cex_window.svh"
   `include "cex_window_depth.svh"
+  `include "p1_line_sleeper.svh"
+  `include "p2_set_sleeper.svh"
+  `include "stash_mode_accept.svh"
+  `include "credit_return.svh"
+  `include "arb_weights.svh"
   /* verilator lint_on UNUSEDSIGNAL */
 
   initial begin
@@ -1073,7 +1398,7 @@ module tb_top;
     reset_dut(8);
     wait_ready();
     test_go = 1'b1;
-    if (!(test_name inside {"smoke_paths", "reset_mid_traffic", "reset_first_cycle", "random_traffic", "corner_set_all_held", "corner_wb_read_race", "corner_read_wb_buffer", "corner_stash_evict", "corner_mask_shrink", "corner_same_set_pairs", "corner_credit_cycling", "corner_last_resource", "corner_fill_interleave", "corner_ecc_poison", "review_part_full_wb_full", "review_poll_wb_line", "review_maint_clean_done", "credits_classes", "stash_modes", "axi_errors", "perf_read_hits", "perf_stream_miss", "perf_isolation", "registers", "cex_class_order", "cex_late_forward", "cex_reserve", "cex_line_order", "cex_set_order", "cex_wake_from_issue", "cex_reserve_counts_p4", "cex_window", "cex_window_depth"}))
+    if (!(test_name inside {"smoke_paths", "reset_mid_traffic", "reset_first_cycle", "random_traffic", "corner_set_all_held", "corner_wb_read_race", "corner_read_wb_buffer", "corner_stash_evict", "corner_mask_shrink", "corner_same_set_pairs", "corner_credit_cycling", "corner_last_resource", "corner_fill_interleave", "corner_ecc_poison", "review_part_full_wb_full", "review_poll_wb_line", "review_maint_clean_done", "credits_classes", "stash_modes", "axi_errors", "perf_read_hits", "perf_stream_miss", "perf_isolation", "registers", "cex_class_order", "cex_late_forward", "cex_reserve", "cex_line_order", "cex_set_order", "cex_wake_from_issue", "cex_reserve_counts_p4", "cex_window", "cex_window_depth", "p1_line_sleeper", "p2_set_sleeper", "stash_mode_accept", "credit_return", "arb_weights"}))
       end_test($sformatf("unknown test %s", test_name));
   end
 
@@ -1340,6 +1665,46 @@ module tb_top;
     wait (test_go);
     if (test_name == "cex_window_depth") begin
       test_cex_window_depth();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "p1_line_sleeper") begin
+      test_p1_line_sleeper();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "p2_set_sleeper") begin
+      test_p2_set_sleeper();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "stash_mode_accept") begin
+      test_stash_mode_accept();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "credit_return") begin
+      test_credit_return();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "arb_weights") begin
+      test_arb_weights();
       end_test();
     end
   end
