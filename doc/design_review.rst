@@ -4,9 +4,10 @@ Design review
 
 The slice architecture was reviewed before design work by reviewers who had no part in it and
 worked from the requirements and the plan only. Each finding is a failing case worked through the
-plan. A second reading of the plan against the requirements added the cases marked R, and the
-protocol models added the cases marked P. The fix of every finding is in the specification (the
-slice interface document). It is in the RTL too, except where the table says otherwise.
+plan. A second reading of the plan against the requirements added the cases marked R, the
+protocol models the cases marked P, and the timing runs the case marked T. The fix of every
+finding is in the specification (the slice interface document). It is in the RTL too, except
+where the table says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -97,8 +98,8 @@ slice interface document). It is in the RTL too, except where the table says oth
      - Reads keep hitting a full-line write-back entry, so its forward count never reaches zero
        and a write to the line sleeps forever.
      - livelock
-     - After its B an entry takes no new forwards. A later read gets a tracker whose AXI read
-       waits until the entry is freed.
+     - After its B an entry takes no new forwards. A later read is returned with line busy and
+       replays once the entry is freed.
      - tests ``review_poll_wb_line`` and ``cex_late_forward``
    * - R4
      - A request returned for want of a tracker or write-back entry loses every freed one to
@@ -124,13 +125,26 @@ slice interface document). It is in the RTL too, except where the table says oth
      - A write sleeps on the tracker of a no-allocate read. At every close a younger read of the
        line opens a new tracker first, so the write never commits.
      - starvation
-     - A request is not issued while an older request of any class waits for its line. Specified,
-       not yet in the ingress RTL.
-     - test ``cex_line_order`` (passes at the port, without proving the sleep sequence)
+     - A request is not issued while an older request waits for its line.
+     - tests ``cex_line_order`` and ``p1_line_sleeper``
    * - P2
      - A write sleeps because every way of its set is held. At every close a younger read miss to
        the set takes the freed way.
      - starvation
-     - A request is not issued while an older request waits for a way of its set. Specified, not
-       yet in the ingress RTL.
-     - test ``cex_set_order`` (passes at the port, without proving the sleep sequence)
+     - A request that may allocate is not issued while an older request waits for a way of its
+       set.
+     - tests ``cex_set_order`` and ``p2_set_sleeper``
+   * - P3
+     - A write holds the write-back reservation while it sleeps on its line. A read returned for
+       want of an entry then loses every freed entry to younger partial writes until the write's
+       line is filled from memory.
+     - starvation, bounded by the memory latency
+     - Not fixed. One reservation per waiter passed the message model at a smaller size.
+     - protocol model ``cex_single_reservation``; listed in the known issues
+   * - T1
+     - ``RREADY`` computed from ``RID`` in the same cycle fails setup by 9 ps between the input and
+       output delays of the memory port.
+     - timing
+     - ``RREADY`` selects a registered accept bit per read ID that is never less strict than the
+       accept rule.
+     - test ``corner_fill_interleave``, assertions in ``awl_axi``, ``make synth``

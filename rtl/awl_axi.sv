@@ -113,6 +113,10 @@ module awl_axi
   logic [     AXI_IDS-1:0]               r_burst_nxt;
   logic [     AXI_IDS-1:0]               r_err_r;  // RRESP error on the first beat
   logic [     AXI_IDS-1:0]               r_err_nxt;
+  logic [     AXI_IDS-1:0]               r_ok_r;  // a beat of this ID can be taken
+  logic [     AXI_IDS-1:0]               r_ok_nxt;
+  logic [     AXI_IDS-1:0]               r_first_take;
+  logic [     AXI_IDS-1:0]               r_first_take_r;
   logic                                  r_take;
   logic                                  r_take_last;
   logic                                  r_bad;
@@ -234,7 +238,11 @@ module awl_axi
   // R ACCEPT
   // A first beat waits for its ID's fill buffer. A second beat is always taken, because another
   // ID's first beat may sit behind it.
-  assign o_axi_rready = run_r && (r_burst_r[i_axi_rid] || !i_fill_buf_busy[i_axi_rid]);
+  // RREADY picks a registered accept bit by RID, because the rule computed from RID in the same
+  // cycle did not fit between the input and output delays of the port. The bits use the busy
+  // flags of the cycle before and count a buffer as busy for two cycles after its first beat,
+  // until the flag of awl_data has risen, so they are never less strict than the rule.
+  assign o_axi_rready = r_ok_r[i_axi_rid];
   assign r_take       = i_axi_rvalid && o_axi_rready;
   assign r_take_last  = r_take && r_burst_r[i_axi_rid];
   assign r_bad        = (i_axi_rresp != AXI_RESP_OKAY);
@@ -250,15 +258,27 @@ module awl_axi
     end
   end
 
+  always_comb begin
+    for (int id = 0; id < AXI_IDS; id++) begin
+      r_first_take[id] = r_take && !r_burst_r[id] && (i_axi_rid == AXI_ID_W'(id));
+      r_ok_nxt[id] = r_burst_nxt[id] ||
+          !(i_fill_buf_busy[id] || r_first_take[id] || r_first_take_r[id]);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       r_burst_r         <= '0;
       r_err_r           <= '0;
+      r_ok_r            <= '0;
+      r_first_take_r    <= '0;
       r_valid_r         <= 1'b0;
       fill_done_valid_r <= 1'b0;
     end else begin
       r_burst_r         <= r_burst_nxt;
       r_err_r           <= r_err_nxt;
+      r_ok_r            <= r_ok_nxt;
+      r_first_take_r    <= r_first_take;
       r_valid_r         <= r_take;
       fill_done_valid_r <= r_take_last;
     end
@@ -542,6 +562,18 @@ module awl_axi
   endproperty
   assert property (p_rlast_second_beat)
   else $error("awl_axi: RLAST not on the second beat");
+  property p_rready_strict;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    o_axi_rready |-> (r_burst_r[i_axi_rid] || !i_fill_buf_busy[i_axi_rid]);
+  endproperty
+  assert property (p_rready_strict)
+  else $error("awl_axi: RREADY high for a first beat into a busy fill buffer");
+
+  property p_second_beat_taken;
+    @(posedge i_clk) disable iff (!i_rst_n) (run_r && r_burst_r[i_axi_rid]) |-> o_axi_rready;
+  endproperty
+  assert property (p_second_beat_taken)
+  else $error("awl_axi: second R beat refused");
 `endif
 
 endmodule
