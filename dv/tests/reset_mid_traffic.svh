@@ -20,6 +20,9 @@ task automatic test_reset_mid_traffic();
     if (round == 2) maint_start(1'b1, 1'b0, '0, '0, LAST_LINE);
     wait_cycles(20);
     stop_traffic();
+
+    // The first request after reset is checked to the cycle, so it gets no random gap.
+    u_core.req_gap_pct = 0;
     reset_dut(3 + round);
 
     // first cycle after reset
@@ -35,6 +38,7 @@ task automatic test_reset_mid_traffic();
              first_crd_rd_cycle
              ));
     tb_check(u_core.result_status(id) == STATUS_OK, "first read after reset");
+    set_backpressure(20);
     reg_read(REG_MAINT_STATUS, status);
     tb_check(status == 0, $sformatf("MAINT_STATUS reads %h after reset", status));
 
