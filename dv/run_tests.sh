@@ -6,6 +6,10 @@
 # a time (default: the number of processors). Prints one line per test and a final
 # "N passed, N failed" line.
 set -uo pipefail
+
+# Coverage is collected unless COVERAGE=0 (the mutant runs do not need it).
+coverage=--coverage-line
+[[ ${COVERAGE:-1} == 0 ]] && coverage=
 cd "$(dirname "$0")/.."
 
 list=${LIST:-dv/tests/list.txt}
@@ -15,6 +19,10 @@ run_limit=${RUN_LIMIT:-900} # seconds per test run
 jobs_max=${JOBS:-$(nproc)}
 mkdir -p "$build/results"
 rm -f "$build"/results/*
+
+# Every run writes its own coverage file, and dv/coverage.sh merges those of the last run.
+rm -rf "$build/coverage" "$build"/unit/*/coverage
+mkdir -p "$build/coverage"
 
 # CONFIGURATIONS
 declare -A config_defines=(
@@ -73,7 +81,7 @@ build_top() {
   local config=$1 dir=$build/$1
   mkdir -p "$dir"
   # shellcheck disable=SC2086
-  if verilator --binary --timing --assert -O2 -j 2 -Wall -Wno-fatal \
+  if verilator --binary --timing --assert $coverage -O2 -j 2 -Wall -Wno-fatal \
     --x-initial unique --x-assign unique --timescale 1ns/1ps \
     --top-module tb_top --Mdir "$dir/obj" ${config_defines[$config]} \
     -f rtl/awl.f -f dv/tb.f >"$dir/build.log" 2>&1; then
@@ -89,7 +97,8 @@ run_top() {
     return
   fi
   timeout "$run_limit" "$build/$config/obj/Vtb_top" +TEST="$name" +SEED="$seed" \
-    +verilator+rand+reset+2 +verilator+seed+"$seed" >"$log" 2>&1
+    +verilator+rand+reset+2 +verilator+seed+"$seed" \
+    +verilator+coverage+file+"$build/coverage/top.$config.$name.$seed.dat" >"$log" 2>&1
   local status=$?
   if [[ $status -eq 0 ]] && grep -q "^TEST $name PASSED$" "$log"; then
     echo "PASS $name seed $seed $config" >"$result"

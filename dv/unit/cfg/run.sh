@@ -2,6 +2,10 @@
 # Usage: dv/unit/cfg/run.sh [build directory [configuration ...]] | --configs
 set -euo pipefail
 
+# Coverage is collected unless COVERAGE=0 (the mutant runs do not need it).
+coverage=--coverage-line
+[[ ${COVERAGE:-1} == 0 ]] && coverage=
+
 cd "$(dirname "$0")/../../.."
 root=$(pwd)
 build_dir=${1:-build/cfg}
@@ -25,7 +29,7 @@ if [[ $build_dir == --configs ]]; then
   printf '%s\n' "${configs[@]%%|*}"
   exit 0
 fi
-mkdir -p "$build_dir"
+mkdir -p "$build_dir/coverage"
 
 for entry in "${configs[@]}"; do
   IFS='|' read -r name params <<<"$entry"
@@ -33,11 +37,11 @@ for entry in "${configs[@]}"; do
   dir="$build_dir/$name"
   log="$dir.log"
   # shellcheck disable=SC2086
-  if verilator --cc --exe --build -j 2 --quiet --assert -Wno-fatal -Wno-lint -Wno-style \
+  if verilator --cc --exe --build -j 2 --quiet --assert $coverage -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique --top-module awl_cfg_harness --Mdir "$dir" \
     -CFLAGS "-O1 -I$root/sw" -o Vawl_cfg_harness $params $sources >"$log" 2>&1 &&
     "$dir/Vawl_cfg_harness" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" \
-      >>"$log" 2>&1; then
+      +verilator+coverage+file+"$build_dir/coverage/$name.dat" >>"$log" 2>&1; then
     :
   fi
   sed -n 's/^\(PASS\|FAIL\) /\1 '"$name"' /p' "$log"

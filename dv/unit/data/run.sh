@@ -2,6 +2,10 @@
 # Usage: dv/unit/data/run.sh [build directory [configuration ...]] | --configs
 set -euo pipefail
 
+# Coverage is collected unless COVERAGE=0 (the mutant runs do not need it).
+coverage=--coverage-line
+[[ ${COVERAGE:-1} == 0 ]] && coverage=
+
 build_dir=${1:-build/data}
 shift || true
 selected=" $* "
@@ -25,7 +29,7 @@ if [[ $build_dir == --configs ]]; then
   printf '%s\n' "${configs[@]%%|*}"
   exit 0
 fi
-mkdir -p "$build_dir"
+mkdir -p "$build_dir/coverage"
 
 for entry in "${configs[@]}"; do
   IFS='|' read -r name params <<<"$entry"
@@ -33,10 +37,11 @@ for entry in "${configs[@]}"; do
   dir="$build_dir/$name"
   log="$dir.log"
   # shellcheck disable=SC2086
-  if verilator --binary -j 2 --quiet --assert --timing -Wno-fatal -Wno-lint -Wno-style \
+  if verilator --binary -j 2 --quiet --assert --timing $coverage -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique --top-module awl_data_tb --Mdir "$dir" \
     $params -GSEED="$seed" $sources >"$log" 2>&1 &&
-    "$dir/Vawl_data_tb" +verilator+rand+reset+2 +verilator+seed+"$seed" >>"$log" 2>&1; then
+    "$dir/Vawl_data_tb" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+      +verilator+coverage+file+"$build_dir/coverage/$name.dat" >>"$log" 2>&1; then
     :
   fi
   result=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -1 || true)

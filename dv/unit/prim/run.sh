@@ -2,6 +2,10 @@
 # Usage: dv/unit/prim/run.sh [build directory [configuration ...]] | --configs
 set -euo pipefail
 
+# Coverage is collected unless COVERAGE=0 (the mutant runs do not need it).
+coverage=--coverage-line
+[[ ${COVERAGE:-1} == 0 ]] && coverage=
+
 build_dir=${1:-build/prim}
 shift || true
 selected=" $* "
@@ -33,7 +37,7 @@ if [[ $build_dir == --configs ]]; then
   printf '%s\n' "${tests[@]%%|*}"
   exit 0
 fi
-mkdir -p "$build_dir"
+mkdir -p "$build_dir/coverage"
 
 for entry in "${tests[@]}"; do
   IFS='|' read -r name top sources params <<<"$entry"
@@ -41,10 +45,11 @@ for entry in "${tests[@]}"; do
   dir="$build_dir/$name"
   log="$dir.log"
   # shellcheck disable=SC2086
-  if verilator --binary -j 2 --quiet --assert --timing \
+  if verilator --binary -j 2 --quiet --assert --timing $coverage \
     --x-assign unique --x-initial unique --top-module "$top" --Mdir "$dir" \
     $params $sources "dv/unit/prim/$top.sv" >"$log" 2>&1 &&
-    "$dir/V$top" +verilator+rand+reset+2 +verilator+seed+"$seed" >>"$log" 2>&1 &&
+    "$dir/V$top" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+      +verilator+coverage+file+"$build_dir/coverage/$name.dat" >>"$log" 2>&1 &&
     grep -q '^PASS' "$log" && ! grep -q '^FAIL\|%Error' "$log"; then
     echo "PASS $name"
     passed=$((passed + 1))

@@ -2,6 +2,10 @@
 # Usage: dv/unit/tagpipe/run.sh [build directory [configuration ...]] | --configs
 set -euo pipefail
 
+# Coverage is collected unless COVERAGE=0 (the mutant runs do not need it).
+coverage=--coverage-line
+[[ ${COVERAGE:-1} == 0 ]] && coverage=
+
 build_dir=${1:-build/tagpipe}
 shift || true
 selected=" $* "
@@ -31,7 +35,7 @@ if [[ $build_dir == --configs ]]; then
   printf '%s\n' "${configs[@]%%|*}"
   exit 0
 fi
-mkdir -p "$build_dir"
+mkdir -p "$build_dir/coverage"
 
 passed=0
 failed=0
@@ -41,7 +45,7 @@ for entry in "${configs[@]}"; do
   dir="$build_dir/$name"
   log="$dir.log"
   # shellcheck disable=SC2086
-  if ! verilator --binary -j 2 --quiet --assert --timing -Wall -Wno-fatal \
+  if ! verilator --binary -j 2 --quiet --assert --timing $coverage -Wall -Wno-fatal \
     --x-assign unique --x-initial unique --top-module awl_tagpipe_tb --Mdir "$dir" \
     $params "${sources[@]}" >"$log" 2>&1; then
     echo "FAIL $name/build (see $log)"
@@ -49,7 +53,7 @@ for entry in "${configs[@]}"; do
     continue
   fi
   "$dir/Vawl_tagpipe_tb" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" \
-    >>"$log" 2>&1 || true
+    +verilator+coverage+file+"$build_dir/coverage/$name.dat" >>"$log" 2>&1 || true
   grep -E '^INFO ' "$log" | sed "s#^INFO #  $name: #"
   grep -E '^(PASS|FAIL) ' "$log" | sed -E "s#^(PASS|FAIL) #\1 $name/#"
   summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -n 1 || true)
