@@ -15,17 +15,18 @@ PARAMS_full :=
 PARAMS_pnr := SETS=256
 PARAMS_formal := SETS=4 WAYS=4 TRACKERS=4
 
-SV_SOURCES = $(shell find rtl dv syn -name '*.sv' -o -name '*.svh' | sort)
+SV_SOURCES = $(shell find rtl dv syn formal -name '*.sv' -o -name '*.svh' | sort)
 
 export TMPDIR := /tmp
 
-.PHONY: all lint lint-filelist lint-format test test-prim elab mutants model synth pnr clean
+.PHONY: all lint lint-filelist lint-format lint-formal test test-prim coverage elab mutants formal model synth pnr \
+	clean
 
 all: lint test elab
 
 # LINT
 lint: lint-filelist lint-format $(addprefix lint-verilator-,$(LINT_SIZES) syn) \
-	$(addprefix lint-slang-,$(LINT_SIZES) syn)
+	$(addprefix lint-slang-,$(LINT_SIZES) syn) lint-formal
 
 lint-verilator-%: $(RTL_F)
 	verilator --lint-only -Wall --quiet --top-module $(TOP) $(VLT) -f $(RTL_F) \
@@ -39,6 +40,13 @@ lint-slang-%: $(RTL_F)
 
 lint-slang-syn: $(SYN_F)
 	slang -q -Werror --top $(TOP) -f $(SYN_F)
+
+# The formal harness, as simulation sees it and as the proofs read it
+FORMAL_SV := formal/awl_formal_check.sv formal/awl_formal_top.sv
+
+lint-formal: $(RTL_F)
+	verilator --lint-only -Wall --quiet --top-module awl_formal_top $(VLT) -f $(RTL_F) $(FORMAL_SV)
+	slang -q -Werror --top awl_formal_top -D FORMAL -f $(RTL_F) $(FORMAL_SV)
 
 # The synthesis list is the simulation list with the macro-tiled RAM wrapper,
 # followed by the macro models.
@@ -60,6 +68,12 @@ test:
 test-prim:
 	bash dv/unit/prim/run.sh $(BUILD_DIR)/prim
 
+# COVERAGE
+# Merges the coverage files of the last make test.
+coverage:
+	mkdir -p $(BUILD_DIR)
+	bash dv/coverage.sh | tee $(BUILD_DIR)/coverage.log
+
 # ELABORATION
 elab: $(RTL_F)
 	mkdir -p $(BUILD_DIR)/elab
@@ -71,6 +85,18 @@ MUTANT_JOBS ?= 4
 
 mutants:
 	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS)
+
+# FORMAL
+# Bounded proofs of the whole slice at 4 sets, 4 ways and 4 trackers. sby fails on a
+# counterexample, an undecided task or a missing tool; reach must fail, as its file says.
+FORMAL_TASKS := trk_line wb_lost progress reach
+
+formal:
+	@for tool in sby yosys yosys-abc; do \
+		command -v $$tool >/dev/null || { echo "formal: $$tool not found"; exit 1; }; \
+	done
+	mkdir -p $(BUILD_DIR)/formal
+	sby -f --sequential --prefix $(BUILD_DIR)/formal/awl formal/awl.sby $(FORMAL_TASKS)
 
 # PROTOCOL MODELS
 model:
