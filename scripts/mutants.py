@@ -37,6 +37,13 @@ TESTS = {"awl_data": "dv/unit/data/run.sh", "awl_cfg": "dv/unit/cfg/run.sh",
          "awl_mshr": "dv/unit/mshr/run.sh", "awl_tagpipe": "dv/unit/tagpipe/run.sh"}
 GONE = ("no build", "line gone")
 WAIVED = "waived:"
+EQUIVALENT = "equivalent:"
+TOP_TESTS = "dv/run_tests.sh"
+
+# Equivalence proofs run at the module's default size unless a row asks for the formal size.
+# Registers listed as unmatched are not cut points for eqy, so the proof covers them from reset.
+FORMAL_SIZE = {"SETS": 4, "WAYS": 4, "TRACKERS": 4, "WB_ENTRIES": 4}
+EQY_SETUP = {"M05": {"formal_size": True, "unmatched": ["p4_valid_r", "p4_changed_r"]}}
 
 # LINES OF LOGIC
 DECL_RE = re.compile(
@@ -317,15 +324,19 @@ def run_test(tree, test, timeout):
     """Run one test in a tree; return 'pass', 'fail', 'no build', 'timed out' or 'error'."""
     if not (tree / test.split()[0]).is_file():
         return "error"
+    environment = dict(os.environ, JOBS=os.environ.get("JOBS", "2"))
     with (tree / "mutant.log").open("w") as log:
         process = subprocess.Popen(["bash"] + test.split(), cwd=tree, stdout=log,
-                                   stderr=subprocess.STDOUT, start_new_session=True)
+                                   stderr=subprocess.STDOUT, start_new_session=True,
+                                   env=environment)
         try:
             code = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
             return "timed out"
+    if test.split()[0] == TOP_TESTS:
+        return top_result(tree / "mutant.log", code)
     if code == 0:
         return "pass"
     # Each test script logs a Verilator build to <folder>.log and builds into <folder>.
@@ -338,6 +349,60 @@ def run_test(tree, test, timeout):
     return "fail" if built else "no build"
 
 
+def top_result(log, code):
+    """Read the verdict lines of dv/run_tests.sh. A test listed as a known issue still counts."""
+    verdicts = [line.split(None, 1) for line in log.read_text(errors="replace").splitlines()
+                if line.startswith(("PASS ", "FAIL ", "KNOWN "))]
+    failed = [rest for verdict, rest in verdicts if verdict != "PASS"]
+    if any("(no build" in rest for rest in failed):
+        return "no build"
+    if any("(time-out after" in rest for rest in failed):
+        return "timed out"
+    if failed:
+        return "fail"
+    return "pass" if verdicts and code == 0 else "error"
+
+
+def prove_equivalent(tree, row, gold, timeout):
+    """Compare the mutated module with its original by eqy; return 'pass', 'fail' or 'error'."""
+    top = Path(row["file"]).stem
+    mutated = tree / row["file"]
+    sources = [line.strip() for line in (tree / "rtl" / "awl.f").read_text().splitlines()
+               if line.strip() and not line.startswith(("//", "#"))]
+    setup = EQY_SETUP.get(row["id"], {})
+    declared = re.findall(r"parameter\s+int\s+(\w+)", mutated.read_text())
+    params = " ".join("-G %s=%d" % (name, FORMAL_SIZE[name]) for name in declared
+                      if name in FORMAL_SIZE and setup.get("formal_size"))
+    work = tree / "eqy"
+    sections = []
+    for side, own in (("gold", gold), ("gate", mutated)):
+        files = " ".join(str(own) if source == row["file"] else str(tree / source)
+                         for source in sources)
+        sections.append("[%s]\nread_slang --keep-hierarchy -D SYNTHESIS --top %s %s %s\n"
+                        "hierarchy -top %s\nblackbox =A:top %%n\nprep -top %s\n"
+                        "memory_map\nopt_clean\n" % (side, top, params, files, top, top))
+    unmatched = setup.get("unmatched", [])
+    if unmatched:
+        sections.append("[match %s]\n" % top + "".join(
+            "gold-nomatch %s\ngate-nomatch %s\n" % (name, name) for name in unmatched))
+    sections.append("[strategy sby]\nuse sby\ndepth 5\nengine smtbmc yices\n")
+    config = work / (row["id"] + ".eqy")
+    config.write_text("\n".join(sections))
+    with (work / "eqy.log").open("w") as log:
+        try:
+            code = subprocess.run(["eqy", "-f", "-j", "2", "-d", str(work / "run"), str(config)],
+                                  cwd=work, stdout=log, stderr=subprocess.STDOUT,
+                                  env=dict(os.environ, TMPDIR="/tmp"), timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            return "error"
+        except OSError:
+            return "error"
+    text = (work / "eqy.log").read_text(errors="replace")
+    if code == 0 and "DONE (PASS" in text:
+        return "pass"
+    return "fail" if "DONE (FAIL" in text else "error"
+
+
 def copy_tree(destination):
     shutil.rmtree(destination, ignore_errors=True)
     shutil.copytree(ROOT, destination, symlinks=True,
@@ -347,7 +412,8 @@ def copy_tree(destination):
 def run(args):
     rows = read_table(args.table)
     selected = [row for row in rows if row["status"] not in GONE
-                and (args.unit is None or row["unit"] == args.unit)]
+                and (args.unit is None or row["unit"] == args.unit)
+                and (not args.rows or row["id"] in args.rows)]
     if not selected:
         sys.exit("no mutants to run")
     waivers = [row for row in rows if row["note"].startswith(WAIVED)]
@@ -376,17 +442,24 @@ def run(args):
         if number > len(lines) or lines[number - 1].strip() != row["old"]:
             status = "line gone"
         else:
+            # The original file is kept beside the copy for the equivalence proof.
+            gold = tree / "eqy" / path.name
+            gold.parent.mkdir(parents=True, exist_ok=True)
+            shutil.copyfile(path, gold)
             text = lines[number - 1]
             lines[number - 1] = text[:len(text) - len(text.lstrip())] + row["new"] + "\n"
             path.write_text("".join(lines))
             result = run_test(tree, row["test"], args.timeout)
             status = {"pass": "survived", "fail": "killed"}.get(result, result)
+            if status == "survived" and row["note"].startswith(EQUIVALENT):
+                proof = prove_equivalent(tree, row, gold, args.timeout)
+                status = {"pass": "equivalent", "fail": "survived"}.get(proof, proof)
         with lock:
             row["status"] = status
             print("%s %s %s:%s %s" % (row["id"], status, row["file"], row["line"],
                                       row["operator"]), flush=True)
             write_table(args.table, rows)
-        if status in ("killed", "no build", "line gone"):
+        if status in ("killed", "equivalent", "no build", "line gone"):
             shutil.rmtree(tree, ignore_errors=True)
 
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -417,6 +490,7 @@ def main():
     run_parser.add_argument("--unit", choices=UNITS)
     run_parser.add_argument("--timeout", type=int, default=1800)
     run_parser.add_argument("--jobs", type=int, default=1)
+    run_parser.add_argument("--rows", nargs="+", metavar="ID")
     args = parser.parse_args()
     args.table = args.table.resolve()
     return {"count": count, "draw": draw, "run": run}[args.command](args)
