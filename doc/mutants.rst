@@ -81,8 +81,27 @@ that a unit drawn later takes exactly its share.
      - 2
 
 A unit's rows are drawn in the landing in which its own tests first pass. ``awl_tagpipe``,
-``awl_mshr``, ``awl_data`` and ``awl_cfg`` have unit testbenches that pass and have been drawn. The
-other four units have no testbench of their own and are not drawn yet.
+``awl_mshr``, ``awl_data`` and ``awl_cfg`` have unit testbenches, and each of their rows runs the
+whole unit script. ``awl_part``, ``awl_stash`` and ``awl_axi`` have no testbench of their own, so
+their own tests are top-level tests, and their rows run a short list of them through
+``dv/run_tests.sh``. The lists hold only tests of the small configuration, so that a row needs one
+top-level build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Top-level tests of its rows
+   * - ``awl_part``
+     - ``random_traffic`` (4 seeds), ``corner_mask_shrink``, ``stash_modes``, ``registers``
+   * - ``awl_stash``
+     - ``stash_modes``, ``corner_stash_evict``, ``random_traffic`` (4 seeds),
+       ``corner_credit_cycling``
+   * - ``awl_axi``
+     - ``random_traffic`` (4 seeds), ``axi_errors``, ``corner_read_wb_buffer``,
+       ``reset_mid_traffic`` (2 seeds)
+
+``awl_ingress`` is not drawn yet, because its RTL is still changing.
 
 A line is control if it starts an ``if``, ``case`` or ``for``, steps a counter, or assigns or
 connects a signal whose name, read from its end, names a control word (valid, ready, state,
@@ -123,8 +142,16 @@ Running
 
 ``run`` first runs each named test once on an unchanged copy, and stops with an error if one
 fails. Then, for each live row, it copies the tree, checks that the old text is still on its
-line, replaces the line, and runs the row's test there, ``--jobs`` rows at a time. No unit test
-script can run a single case, so the test of each row is the whole script.
+line, replaces the line, and runs the row's test there, ``--jobs`` rows at a time. ``--rows``
+followed by row ids runs only those rows. No unit test script can run a single case, so the test
+of each row is the whole script.
+
+A top-level row runs ``dv/run_tests.sh`` with its tests in the copy, with ``JOBS=2`` unless
+``JOBS`` is set. Its result is read from the verdict lines of that script. A ``FAIL`` line that
+reports no build makes the row ``no build``, and one that reports the script's own time-out makes
+it ``timed out``. Any other ``FAIL`` line, or a ``KNOWN`` line, is a kill, because the baseline
+run of the same tests passed. A test stopped by the testbench watchdog has failed, and that is a
+kill.
 
 .. list-table::
    :header-rows: 1
@@ -135,24 +162,60 @@ script can run a single case, so the test of each row is the whole script.
      - the test failed (a mismatch, an assertion or the testbench cycle limit)
    * - ``survived``
      - the test passed
+   * - ``equivalent``
+     - the test passed and eqy proved the mutated module equivalent to the original
    * - ``no build``
      - a Verilator build of the test produced no executable model
    * - ``line gone``
      - the old text is no longer on that line
    * - ``timed out``
-     - the wall-clock limit (``--timeout``, default 1800 s) was reached
+     - the wall-clock limit per row (``--timeout``, default 3600 s) was reached
    * - ``error``
      - the test script is missing or stopped before any build
    * - ``not run``
      - drawn and never run
 
 A build error is never a kill, and neither is a time-out. ``run`` exits non-zero if any row is
-``timed out``, ``error``, or ``survived`` without a waiver. A survivor gets a new test, or is shown
-equivalent with eqy or mcy and waived. At most two rows may be waived, each with a note that starts
-with ``waived:`` and gives the reason.
+``timed out``, ``error``, or ``survived`` without a waiver. A survivor gets a new test, or is
+proved equivalent with eqy. At most two rows may be waived, each with a note that starts with
+``waived:`` and gives the reason.
 
-A row takes from about 45 s (``awl_data``, ``awl_cfg``) to several minutes (``awl_mshr``,
-``awl_tagpipe``) on two cores, because every row builds its unit testbench at two to four sizes.
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Time per row on two cores
+   * - ``awl_data``, ``awl_cfg``
+     - about 45 s
+   * - ``awl_mshr``
+     - about 3 min
+   * - ``awl_tagpipe``
+     - about 4 min
+   * - top-level rows
+     - about 20 min, nearly all of it the small top-level build with line coverage
+
+Equivalent mutants
+==================
+
+A row whose note starts with ``equivalent:`` is proved after its test passes. The script writes
+an eqy set-up in the copy that compares the module of the mutated file, as the original and as
+the mutant, with every module below it kept as a black box. Both sides are the same code below
+that module, and eqy checks the inputs of every black box, so only the mutated module is
+compared. Memories are mapped to flops first, because eqy cannot match the outputs of an
+unmapped memory. The module runs at its default size unless its row asks for the formal size (4
+sets, 4 ways, 4 trackers, 4 write-back entries). ``M05`` is proved at the formal size, where its
+proof takes about 8 minutes on two cores. The sby strategy runs smtbmc with yices at depth 5.
+
+eqy matches registers by name and cuts the design there, so a mutant that changes only a reset
+value is reported as different even when nothing reads it. For such a row the script leaves the
+register, and the registers that gate its reads, unmatched (``EQY_SETUP`` in the script). An
+unmatched register of the original starts at X, and eqy compares only defined values, so the proof
+then holds from reset. As a check of that set-up, we ran the set-up of ``M05`` (before memories
+were mapped) on a copy in which the reset value of ``p4_valid_r`` was flipped instead, and eqy
+reported the two as not equivalent.
+
+The status ``equivalent`` is given only by a proof in the same run. A proof that fails leaves
+the row ``survived``, and one that cannot run leaves it ``error``.
 
 Table
 =====

@@ -77,12 +77,15 @@ throttle() {
 }
 
 # Each job writes its verdict lines (PASS|FAIL name detail) to its own result file.
+# TB_CXX_OPT sets the C++ optimization of the top-level builds (the mutant runs use -O0).
 build_top() {
   local config=$1 dir=$build/$1
+  local make_flags=()
+  [[ -n ${TB_CXX_OPT:-} ]] && make_flags=(-MAKEFLAGS "OPT_FAST=$TB_CXX_OPT OPT_GLOBAL=$TB_CXX_OPT")
   mkdir -p "$dir"
   # shellcheck disable=SC2086
   if verilator --binary --timing --assert $coverage -O2 -j 2 -Wall -Wno-fatal \
-    --x-initial unique --x-assign unique --timescale 1ns/1ps \
+    --x-initial unique --x-assign unique --timescale 1ns/1ps "${make_flags[@]}" \
     --top-module tb_top --Mdir "$dir/obj" ${config_defines[$config]} \
     -f rtl/awl.f -f dv/tb.f >"$dir/build.log" 2>&1; then
     touch "$dir/built"

@@ -14,6 +14,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants.tsv"
+KNOWN = ROOT / "dv" / "tests" / "known_issues.txt"
 WORK = ROOT / "build" / "mutants"
 COLUMNS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "seed",
            "status", "note"]
@@ -324,7 +325,10 @@ def run_test(tree, test, timeout):
     """Run one test in a tree; return 'pass', 'fail', 'no build', 'timed out' or 'error'."""
     if not (tree / test.split()[0]).is_file():
         return "error"
-    environment = dict(os.environ, JOBS=os.environ.get("JOBS", "2"))
+    # A mutant run needs no coverage, and the top-level build compiles its C++ without
+    # optimization because its short tests take less time than the optimized compile.
+    environment = dict(os.environ, JOBS=os.environ.get("JOBS", "2"), COVERAGE="0",
+                       TB_CXX_OPT="-O0")
     with (tree / "mutant.log").open("w") as log:
         process = subprocess.Popen(["bash"] + test.split(), cwd=tree, stdout=log,
                                    stderr=subprocess.STDOUT, start_new_session=True,
@@ -420,14 +424,26 @@ def run(args):
     if len(waivers) > 2:
         sys.exit("more than two waivers")
 
-    # The unchanged tree must pass every test first, or a kill means nothing.
+    # The unchanged tree must pass every test first, or a kill means nothing. After a passing
+    # make test, which runs every test a row names, the baseline runs can be skipped, as long as
+    # no named test is a listed known issue.
+    if args.skip_baseline:
+        known = {line.split()[0] for line in KNOWN.read_text().splitlines()
+                 if line.strip() and not line.startswith("#")}
+        for row in selected:
+            listed = known.intersection(row["test"].split()[1:])
+            if listed:
+                sys.exit("%s names known issues %s: run its baseline" % (row["id"],
+                                                                         " ".join(listed)))
+
     def baseline(test):
         tree = WORK / ("baseline-" + hashlib.sha1(test.encode()).hexdigest()[:8])
         copy_tree(tree)
         return test, tree, run_test(tree, test, args.timeout)
 
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for test, tree, result in pool.map(baseline, sorted({row["test"] for row in selected})):
+        tests = [] if args.skip_baseline else sorted({row["test"] for row in selected})
+        for test, tree, result in pool.map(baseline, tests):
             if result != "pass":
                 sys.exit("baseline %s: %s (see %s)" % (test, result, tree / "mutant.log"))
 
@@ -488,9 +504,11 @@ def main():
     draw_parser.add_argument("--test")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--unit", choices=UNITS)
-    run_parser.add_argument("--timeout", type=int, default=1800)
+    run_parser.add_argument("--timeout", type=int, default=3600)
     run_parser.add_argument("--jobs", type=int, default=1)
     run_parser.add_argument("--rows", nargs="+", metavar="ID")
+    run_parser.add_argument("--skip-baseline", action="store_true",
+                            help="only after a passing make test")
     args = parser.parse_args()
     args.table = args.table.resolve()
     return {"count": count, "draw": draw, "run": run}[args.command](args)
