@@ -81,10 +81,13 @@ elab: $(RTL_F)
 		|| { tail -n 40 $(BUILD_DIR)/elab/elab.log; exit 1; }
 
 # MUTANTS
-MUTANT_JOBS ?= 4
+# Each mutant run uses two jobs itself. MUTANT_ARGS=--skip-baseline is for use after a passing
+# make test.
+MUTANT_JOBS ?= $(shell echo $$(( ($$(nproc) + 1) / 2 )))
+MUTANT_ARGS ?=
 
 mutants:
-	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS)
+	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS) $(MUTANT_ARGS)
 
 # FORMAL
 # Bounded proofs of the whole slice at 4 sets, 4 ways and 4 trackers. sby fails on a
