@@ -226,6 +226,15 @@ Tests
        with ``RET_SET_FULL`` while younger read misses, full-line writes and stashes of the set keep
        arriving; no younger operation allocates a way of the set while it waits, and it commits
        within the wake bound below
+   * - ``cex_single_reservation``
+     - small
+     - the case of the open finding in the protocol model note: two write-back entries wait
+       3,000 cycles for B and two are held; a full-line write W to a no-allocate line B is
+       returned with ``RET_WB_FULL``, a no-allocate read of B waits 2,000 cycles for R, one B is
+       released and W sleeps with ``RET_LINE_BUSY``; a read R with a dirty victim is returned with
+       ``RET_WB_FULL`` while partial writes to its line arrive one per completion (``ARB_WEIGHT``
+       0x11F1, B after 20 cycles); both sleeps must be seen, R may lose at most two returns to
+       younger requests that took an entry, and it must be answered before the fill of B
    * - ``stash_mode_accept``
      - small
      - full-line stash misses accepted in one stash mode sleep on the tracker of a no-allocate
@@ -346,8 +355,104 @@ than 16 bursts in flight):
 - all four arbitrated classes waiting at every pick, under four weight settings
   (``arb_weights``).
 
-Line and branch coverage of the RTL is collected by the coverage target once every unit runs at the
-top level.
+Line and branch coverage
+========================
+
+Line and branch coverage is collected in every run of ``make test``. The top-level and unit
+testbenches are built with Verilator's ``--coverage-line``, which records line points (the
+statements of a procedural block, with their source lines) and branch points (each arm of an
+``if``, ``case`` or ``?:``). Every run writes its own data file, and ``make coverage`` merges the
+files of the last test run with ``verilator_coverage`` and reports lines and branches for each file
+under ``rtl/``, for each unit and in total (``dv/coverage.sh``). A point counts as hit when any run
+of any configuration hit it. The target fails below 90% of lines or of branches, and on a waiver
+that no longer matches a point. Note that a continuous assignment has no line point, so only the
+arms of its ``?:`` are counted, and files without procedural code outside their assertions
+(``awl_top``, ``awl_mshr``, ``awl_mshr_pick``, the ECC wrappers) do not appear.
+
+Exclusions are listed in ``dv/coverage_waivers.txt``, one per line with its reason. An entry names
+a file and line range, or a section of the file (``ASSERTIONS``, from the section comment to
+``endmodule``). We exclude the assertion sections, simulation-only checking code, constant
+functions evaluated at elaboration, unreachable defaults and two places where Verilator does not
+count a taken branch. The register unit testbench does not write coverage data yet, so ``awl_cfg``
+is measured at the top level only.
+
+We ran every test once with coverage on the RTL of the commit that made the tests run in
+parallel, with 3 jobs on a shared 8-core machine. The run took 44.6 minutes and 3,330 CPU
+seconds against 25.1 minutes and 1,830 CPU seconds without coverage, so coverage makes
+``make test`` about 80% slower, mostly in the C++ compile of the two top-level builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Lines hit
+     - Branches
+     - Branches hit
+   * - ``axi``
+     - 78
+     - 78 (100.0%)
+     - 32
+     - 32 (100.0%)
+   * - ``cfg``
+     - 398
+     - 394 (99.0%)
+     - 106
+     - 104 (98.1%)
+   * - ``data``
+     - 370
+     - 370 (100.0%)
+     - 120
+     - 120 (100.0%)
+   * - ``ingress``
+     - 372
+     - 370 (99.5%)
+     - 122
+     - 121 (99.2%)
+   * - ``mshr``
+     - 267
+     - 267 (100.0%)
+     - 92
+     - 92 (100.0%)
+   * - ``part``
+     - 21
+     - 21 (100.0%)
+     - 10
+     - 10 (100.0%)
+   * - ``pkg``
+     - 14
+     - 14 (100.0%)
+     - 2
+     - 2 (100.0%)
+   * - ``prim``
+     - 60
+     - 60 (100.0%)
+     - 24
+     - 24 (100.0%)
+   * - ``stash``
+     - 37
+     - 37 (100.0%)
+     - 18
+     - 18 (100.0%)
+   * - ``tagpipe``
+     - 370
+     - 369 (99.7%)
+     - 134
+     - 134 (100.0%)
+   * - **total**
+     - 1987
+     - 1980 (99.6%)
+     - 660
+     - 657 (99.5%)
+
+The points not hit in that run, with the condition that a test must reach:
+
+- ``awl_cfg``: the tag parity log cleared by a register write, a tag parity error with bad state
+  parity (``OCC_INEXACT`` set), and ``OCC_INEXACT`` cleared through ``STATUS``;
+- ``awl_ingress_entry``: an issue cancelled because its tag bank stalls (``i_issue_cancel``, a line that the ingress
+  rework has since removed);
+- ``awl_ingress_pick``: an entry that waits past the urgency threshold (128 cycles);
+- ``awl_tagpipe_decide``: a return for a full write-back buffer (``RET_WB_FULL``).
 
 Status
 ======

@@ -1238,6 +1238,72 @@ module tb_top;
     while (busy_running) @(posedge clk);
   endtask
 
+  // WRITE-BACK RESERVATION MONITOR
+
+  // Follows the request that holds the write-back reservation and a later request returned with
+  // RET_WB_FULL, and counts the entries that requests younger than the waiter take while it waits.
+  // A return of the waiter is lost when a younger request took an entry since its previous return.
+  bit resv_watch = 1'b0;
+  logic [REQ_KEY_W-1:0] resv_holder;
+  logic [REQ_KEY_W-1:0] resv_waiter;
+  logic [LINE_W-1:0] resv_fill_line;  // line whose fill lets the holder commit
+  int unsigned resv_holder_returns;  // with RET_WB_FULL
+  int unsigned resv_holder_busy;  // RET_LINE_BUSY after a RET_WB_FULL, so while holding
+  longint unsigned resv_holder_commit;
+  int unsigned resv_waiter_returns;  // with RET_WB_FULL
+  int unsigned resv_waiter_other;
+  int unsigned resv_losses;
+  int unsigned resv_younger_takes;
+  bit resv_taken;
+  longint unsigned resv_waiter_commit;
+  longint unsigned resv_answer;  // last response beat of the waiter
+  longint unsigned resv_fill;  // last R beat of the first fill of resv_fill_line
+  localparam int unsigned RESV_RETURNS_SHOWN = 8;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic void note_resv_commit(input commit_t c);
+    logic [REQ_KEY_W-1:0] key;
+    key = req_key(c.op.cls, c.op.src, c.op.rtag);
+    if (key == resv_holder) begin
+      if (!c.ret) resv_holder_commit = cycle;
+      else if (c.reason == RET_WB_FULL) resv_holder_returns++;
+      else if (c.reason == RET_LINE_BUSY && resv_holder_returns > 0) resv_holder_busy++;
+      return;
+    end
+
+    if (key == resv_waiter) begin
+      if (!c.ret) begin
+        resv_waiter_commit = cycle;
+      end else if (c.reason == RET_WB_FULL) begin
+        if (resv_taken) resv_losses++;
+        resv_waiter_returns++;
+        if (resv_waiter_returns <= RESV_RETURNS_SHOWN)
+          $display(
+              "tb_top: cycle %0d: waiter return %0d with RET_WB_FULL, %0d lost",
+              cycle,
+              resv_waiter_returns,
+              resv_losses
+          );
+        resv_taken = 1'b0;
+      end else begin
+        resv_waiter_other++;
+      end
+      return;
+    end
+
+    // younger than the waiter and taking a write-back entry
+    if (resv_waiter_returns == 0 || resv_waiter_commit != 0 || c.ret || !c.wb_alloc) return;
+    if (!accept_cycle.exists(key) || !accept_cycle.exists(resv_waiter)) return;
+    if (accept_cycle[key] <= accept_cycle[resv_waiter]) return;
+    resv_younger_takes++;
+    resv_taken = 1'b1;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic void note_resv_answer();
+    if (resv_answer == 0 && req_key(CLS_RD, crsp_src, crsp_tag) == resv_waiter) resv_answer = cycle;
+  endfunction
+
   initial begin
     clear_counts();
     forever begin
@@ -1257,12 +1323,16 @@ module tb_top;
         if (sreq_valid && sreq_ready)
           note_accept(CLS_ST, sreq_src, sreq_tag, sreq_addr[ADDR_W-1:OFFSET_W]);
         if (commit.valid && sleep_watch) note_commit(commit);
+        if (commit.valid && resv_watch) note_resv_commit(commit);
+        if (resv_watch && crsp_valid && crsp_ready && crsp_last) note_resv_answer();
         if (axi_arvalid && axi_arready) ar_lines[axi_arid].push_back(axi_araddr[ADDR_W-1:OFFSET_W]);
         if (axi_rvalid && axi_rready && axi_rlast && ar_lines[axi_rid].size() > 0) begin
           if (sleep_watch && sleep_returns > 0 && sleep_fill == 0 && sleep_meets(
                   ar_lines[axi_rid][0]
               ))
             sleep_fill = cycle;
+          if (resv_watch && resv_fill == 0 && ar_lines[axi_rid][0] == resv_fill_line)
+            resv_fill = cycle;
           void'(ar_lines[axi_rid].pop_front());
         end
       end
@@ -1342,6 +1412,62 @@ module tb_top;
     end
   endtask
 
+  // Call before the holder is queued.
+  task automatic watch_reservation(input logic [REQ_KEY_W-1:0] holder,
+                                   input logic [REQ_KEY_W-1:0] waiter,
+                                   input logic [LINE_W-1:0] fill_line);
+    resv_holder = holder;
+    resv_waiter = waiter;
+    resv_fill_line = fill_line;
+    resv_holder_returns = 0;
+    resv_holder_busy = 0;
+    resv_holder_commit = 0;
+    resv_waiter_returns = 0;
+    resv_waiter_other = 0;
+    resv_losses = 0;
+    resv_younger_takes = 0;
+    resv_taken = 1'b0;
+    resv_waiter_commit = 0;
+    resv_answer = 0;
+    resv_fill = 0;
+    resv_watch = 1'b1;
+  endtask
+
+  // Checks that the holder slept for its line while it held the reservation, that the waiter was
+  // returned for the pool, lost at most the given number of returns, and was answered before the
+  // fill that lets the holder commit.
+  task automatic check_reservation(input int unsigned loss_max);
+    resv_watch = 1'b0;
+    $display(
+        "tb_top: holder: %0d returns with RET_WB_FULL, then %0d with RET_LINE_BUSY while holding the reservation, committed in cycle %0d",
+        resv_holder_returns, resv_holder_busy, resv_holder_commit);
+    $display(
+        "tb_top: waiter: %0d returns with RET_WB_FULL (%0d lost), %0d other returns, %0d entries taken by younger requests while it waited, committed in cycle %0d, answered in cycle %0d",
+        resv_waiter_returns, resv_losses, resv_waiter_other, resv_younger_takes,
+        resv_waiter_commit, resv_answer);
+    $display("tb_top: fill of line %h in cycle %0d", resv_fill_line, resv_fill);
+    if (resv_holder_returns == 0 || resv_holder_busy == 0 || resv_waiter_returns == 0) begin
+      tb_error($sformatf(
+               "sequence not reached: holder %0d pool and %0d line-busy returns, waiter %0d pool returns",
+               resv_holder_returns,
+               resv_holder_busy,
+               resv_waiter_returns
+               ));
+      return;
+    end
+    tb_check(resv_losses <= loss_max, $sformatf(
+             "waiter lost %0d returns, at most %0d allowed", resv_losses, loss_max));
+    if (resv_answer == 0) tb_error("waiter never answered");
+    else if (resv_fill == 0) tb_error($sformatf("no fill of line %h seen", resv_fill_line));
+    else if (resv_fill < resv_answer)
+      tb_error($sformatf(
+               "waiter answered in cycle %0d, after the fill of line %h in cycle %0d",
+               resv_answer,
+               resv_fill_line,
+               resv_fill
+               ));
+  endtask
+
   // Requests whose answers a test does not follow and registers of which it reads one field leave
   // variables and bits unused in the test bodies.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -1383,6 +1509,7 @@ module tb_top;
   `include "stash_mode_accept.svh"
   `include "credit_return.svh"
   `include "arb_weights.svh"
+  `include "cex_single_reservation.svh"
   /* verilator lint_on UNUSEDSIGNAL */
 
   initial begin
@@ -1398,7 +1525,7 @@ module tb_top;
     reset_dut(8);
     wait_ready();
     test_go = 1'b1;
-    if (!(test_name inside {"smoke_paths", "reset_mid_traffic", "reset_first_cycle", "random_traffic", "corner_set_all_held", "corner_wb_read_race", "corner_read_wb_buffer", "corner_stash_evict", "corner_mask_shrink", "corner_same_set_pairs", "corner_credit_cycling", "corner_last_resource", "corner_fill_interleave", "corner_ecc_poison", "review_part_full_wb_full", "review_poll_wb_line", "review_maint_clean_done", "credits_classes", "stash_modes", "axi_errors", "perf_read_hits", "perf_stream_miss", "perf_isolation", "registers", "cex_class_order", "cex_late_forward", "cex_reserve", "cex_line_order", "cex_set_order", "cex_wake_from_issue", "cex_reserve_counts_p4", "cex_window", "cex_window_depth", "p1_line_sleeper", "p2_set_sleeper", "stash_mode_accept", "credit_return", "arb_weights"}))
+    if (!(test_name inside {"smoke_paths", "reset_mid_traffic", "reset_first_cycle", "random_traffic", "corner_set_all_held", "corner_wb_read_race", "corner_read_wb_buffer", "corner_stash_evict", "corner_mask_shrink", "corner_same_set_pairs", "corner_credit_cycling", "corner_last_resource", "corner_fill_interleave", "corner_ecc_poison", "review_part_full_wb_full", "review_poll_wb_line", "review_maint_clean_done", "credits_classes", "stash_modes", "axi_errors", "perf_read_hits", "perf_stream_miss", "perf_isolation", "registers", "cex_class_order", "cex_late_forward", "cex_reserve", "cex_line_order", "cex_set_order", "cex_wake_from_issue", "cex_reserve_counts_p4", "cex_window", "cex_window_depth", "p1_line_sleeper", "p2_set_sleeper", "stash_mode_accept", "credit_return", "arb_weights", "cex_single_reservation"}))
       end_test($sformatf("unknown test %s", test_name));
   end
 
@@ -1705,6 +1832,14 @@ module tb_top;
     wait (test_go);
     if (test_name == "arb_weights") begin
       test_arb_weights();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "cex_single_reservation") begin
+      test_cex_single_reservation();
       end_test();
     end
   end
