@@ -316,6 +316,56 @@ module tb_top;
 
   assign commit = u_dut.commit;
 
+  // FORMAL PROPERTIES AS ASSERTIONS
+  awl_formal_check #(
+      .SETS      (SETS),
+      .WAYS      (WAYS),
+      .TRACKERS  (TRACKERS),
+      .WB_ENTRIES(WB_ENTRIES),
+      .RSP_BOUND (20000),
+      .WB_BOUND  (20000)
+  ) u_formal_check (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_commit     (u_dut.commit),
+      .i_trk_free   (u_dut.trk_free),
+      .i_wb_free    (u_dut.wb_free),
+      .i_awvalid    (axi_awvalid),
+      .i_awready    (axi_awready),
+      .i_awid       (axi_awid),
+      .i_awaddr     (axi_awaddr),
+      .i_wvalid     (axi_wvalid),
+      .i_wready     (axi_wready),
+      .i_wlast      (axi_wlast),
+      .i_bvalid     (axi_bvalid),
+      .i_bready     (axi_bready),
+      .i_bid        (axi_bid),
+      .i_watch_core (1'b1),
+      .i_watch_stash(1'b1),
+      .i_creq_valid (creq_valid),
+      .i_creq_ready (creq_ready),
+      .i_creq_opcode(creq_opcode),
+      .i_creq_src   (creq_src),
+      .i_creq_tag   (creq_tag),
+      .i_crsp_valid (crsp_valid),
+      .i_crsp_ready (crsp_ready),
+      .i_crsp_src   (crsp_src),
+      .i_crsp_tag   (crsp_tag),
+      .i_crsp_last  (crsp_last),
+      .i_ccmp_valid (ccmp_valid),
+      .i_ccmp_ready (ccmp_ready),
+      .i_ccmp_src   (ccmp_src),
+      .i_ccmp_tag   (ccmp_tag),
+      .i_sreq_valid (sreq_valid),
+      .i_sreq_ready (sreq_ready),
+      .i_sreq_src   (sreq_src),
+      .i_sreq_tag   (sreq_tag),
+      .i_scmp_valid (scmp_valid),
+      .i_scmp_ready (scmp_ready),
+      .i_scmp_src   (scmp_src),
+      .i_scmp_tag   (scmp_tag)
+  );
+
   // BUS-FUNCTIONAL MODELS
   awl_core_bfm #(
       .RD_CREDITS(RD_CREDITS),

@@ -13,6 +13,7 @@
 
 #include "Vawl_cfg_harness.h"
 #include "verilated.h"
+#include "verilated_cov.h"
 
 extern "C" {
 #include "awl_regs.h"
@@ -1050,6 +1051,9 @@ int main(int argc, char** argv) {
   run_test("maintenance_during_init", test_maintenance_during_init);
   run_test("reset_mid_command", test_reset_mid_command);
 
+#if VM_COVERAGE
+  context->coveragep()->write();
+#endif
   top->final();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
