@@ -82,7 +82,7 @@ that a unit drawn later takes exactly its share.
 
 A unit's rows are drawn in the landing in which its own tests first pass. ``awl_tagpipe``,
 ``awl_mshr``, ``awl_data`` and ``awl_cfg`` have unit testbenches, and each of their rows runs the
-whole unit script. ``awl_part``, ``awl_stash`` and ``awl_axi`` have no testbench of their own, so
+whole unit script. ``awl_ingress``, ``awl_part``, ``awl_stash`` and ``awl_axi`` have no testbench of their own, so
 their own tests are top-level tests, and their rows run a short list of them through
 ``dv/run_tests.sh``. The lists hold only tests of the small configuration, so that a row needs one
 top-level build.
@@ -92,6 +92,9 @@ top-level build.
 
    * - Unit
      - Top-level tests of its rows
+   * - ``awl_ingress``
+     - ``random_traffic`` (4 seeds), ``credits_classes``, ``corner_credit_cycling``,
+       ``p1_line_sleeper``, ``p2_set_sleeper``, ``arb_weights``, ``reset_mid_traffic`` (2 seeds)
    * - ``awl_part``
      - ``random_traffic`` (4 seeds), ``corner_mask_shrink``, ``stash_modes``, ``registers``
    * - ``awl_stash``
@@ -100,8 +103,6 @@ top-level build.
    * - ``awl_axi``
      - ``random_traffic`` (4 seeds), ``axi_errors``, ``corner_read_wb_buffer``,
        ``reset_mid_traffic`` (2 seeds)
-
-``awl_ingress`` is not drawn yet, because its RTL is still changing.
 
 A line is control if it starts an ``if``, ``case`` or ``for``, steps a counter, or assigns or
 connects a signal whose name, read from its end, names a control word (valid, ready, state,
@@ -141,13 +142,17 @@ Running
 =======
 
 ``run`` first runs each named test once on an unchanged copy, and stops with an error if one
-fails. Then, for each live row, it copies the tree, checks that the old text is still on its
+fails. With ``--skip-baseline`` it leaves these runs out. CI does so, because it runs the mutants
+right after a passing ``make test``, which runs every test a row names. The script refuses the
+option when a row names a test listed as a known issue. Then, for each live row, it copies the tree, checks that the old text is still on its
 line, replaces the line, and runs the row's test there, ``--jobs`` rows at a time. ``--rows``
 followed by row ids runs only those rows. No unit test script can run a single case, so the test
 of each row is the whole script.
 
-A top-level row runs ``dv/run_tests.sh`` with its tests in the copy, with ``JOBS=2`` unless
-``JOBS`` is set. Its result is read from the verdict lines of that script. A ``FAIL`` line that
+Mutant runs build without coverage (``COVERAGE=0``). A top-level row runs ``dv/run_tests.sh``
+with its tests in the copy, with ``JOBS=2`` unless ``JOBS`` is set, and compiles the testbench's
+C++ without optimization (``TB_CXX_OPT=-O0``), which takes about a third of the optimized
+compile, while its short tests run about seven times slower. Its result is read from the verdict lines of that script. A ``FAIL`` line that
 reports no build makes the row ``no build``, and one that reports the script's own time-out makes
 it ``timed out``. Any other ``FAIL`` line, or a ``KNOWN`` line, is a kill, because the baseline
 run of the same tests passed. A test stopped by the testbench watchdog has failed, and that is a
@@ -184,7 +189,7 @@ proved equivalent with eqy. At most two rows may be waived, each with a note tha
    :header-rows: 1
 
    * - Rows
-     - Time per row on two cores
+     - Time per row, two jobs each, on a shared 8-core machine
    * - ``awl_data``, ``awl_cfg``
      - about 45 s
    * - ``awl_mshr``
@@ -192,7 +197,7 @@ proved equivalent with eqy. At most two rows may be waived, each with a note tha
    * - ``awl_tagpipe``
      - about 4 min
    * - top-level rows
-     - about 20 min, nearly all of it the small top-level build with line coverage
+     - about 3 min, most of it the small top-level build
 
 Equivalent mutants
 ==================
