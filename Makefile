@@ -120,10 +120,24 @@ synth:
 	bash scripts/synth_report.sh $(FLOW_LOGS)/awl_timing.log $(FLOW_REPORTS)/synth_stat.txt \
 		| tee $(BUILD_DIR)/synth/summary.txt
 
-pnr: SETS = 256
-pnr:
-	mkdir -p $(BUILD_DIR)/pnr
-	$(MAKE) -C $(FLOW_HOME) $(FLOW_ARGS) finish
+# The 256-set slice is past the 40,000-cell limit for a whole-block layout, so each unit is laid
+# out alone. A unit over the limit, or a cell count that cannot be read, stops its layout.
+PNR_UNITS ?= awl_cfg awl_axi awl_stash awl_part awl_tagpipe awl_mshr awl_ingress awl_data
+PNR_CORES ?= 2
+PNR_ARGS = DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(BUILD_DIR)/pnr/$*) \
+	AWL_SETS=256 AWL_TOP=$* NUM_CORES=$(PNR_CORES)
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+
+pnr-%:
+	mkdir -p $(BUILD_DIR)/pnr/$*
+	$(MAKE) -C $(FLOW_HOME) $(PNR_ARGS) synth
+	awk '/ cells$$/ { found = 1; if ($$1 > 40000) { print "$*: " $$1 " cells, over 40,000"; \
+		exit 1 } exit } END { if (!found) { print "$*: no cell count"; exit 1 } }' \
+		$(BUILD_DIR)/pnr/$*/reports/asap7/awl/base/synth_stat.txt
+	$(MAKE) -C $(FLOW_HOME) $(PNR_ARGS) finish
+	$(MAKE) -C $(FLOW_HOME) $(PNR_ARGS) run RUN_SCRIPT=$(abspath syn/pnr_report.tcl) \
+		RUN_LOG_NAME_STEM=awl_pnr
 
 clean:
 	rm -rf $(BUILD_DIR)

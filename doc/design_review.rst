@@ -79,7 +79,9 @@ where the table says otherwise.
        whole-block layout.
      - layout failure
      - ``make pnr`` runs the 256-set slice whole if its cell count allows, otherwise unit by unit.
-     - ``make synth`` cell count. ``make pnr`` has not been run.
+     - ``make synth`` cell count. The 256-set slice is 542,478 cells, so ``make pnr`` lays it
+       out unit by unit. ``awl_cfg`` and ``awl_axi`` pass, and four units are still over the
+       limit.
    * - R1
      - A partial write sleeps for a write-back entry while a younger full-line write of the same
        class to the same line commits. The older partial data then lands over the newer line.

@@ -1,9 +1,13 @@
 export PLATFORM = asap7
-export DESIGN_NAME = awl_top
+AWL_TOP ?= awl_top
+export DESIGN_NAME = $(AWL_TOP)
 export DESIGN_NICKNAME = awl
 
 AWL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 AWL_SETS ?= 2048
+
+# Units without a SETS parameter
+AWL_FIXED_UNITS := awl_axi awl_stash
 
 # SOURCES
 # The synthesis file list starts with the package. The macro models at its
@@ -11,7 +15,7 @@ AWL_SETS ?= 2048
 AWL_SOURCES := $(shell grep -E '^[^/#+-].*\.s?v$$' $(AWL_ROOT)/syn/awl_syn.f)
 export VERILOG_FILES := $(addprefix $(AWL_ROOT)/, \
 	$(filter-out syn/ram/fakeram% syn/ram/awl_fakeram_model.sv,$(AWL_SOURCES)))
-export VERILOG_TOP_PARAMS = SETS $(AWL_SETS)
+export VERILOG_TOP_PARAMS = $(if $(filter $(AWL_TOP),$(AWL_FIXED_UNITS)),,SETS $(AWL_SETS))
 export SDC_FILE := $(AWL_ROOT)/syn/constraint.sdc
 
 # SYNTHESIS
