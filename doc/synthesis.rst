@@ -107,10 +107,10 @@ Results
 Full-size timing
 ----------------
 
-Both runs are ``make synth`` at full size, WC and BC corners, ideal clock, before clock tree and
-hold repair. Both read an earlier SDC in which the period variable had another name, so ABC
+Every run is ``make synth`` at full size, WC and BC corners, ideal clock, before clock tree and
+hold repair. All three read an earlier SDC in which the period variable had another name, so ABC
 mapped without a delay target. The second netlist timed with the current SDC gives the same
-slack, hold and endpoint figures.
+slack, hold and endpoint figures. The third run has not been repeated with the current SDC.
 
 .. list-table::
    :header-rows: 1
@@ -138,6 +138,14 @@ slack, hold and endpoint figures.
      - 13
      - 653,544
      - 76,692
+     - 416
+   * - third, with the registered ``RREADY`` select
+     - 0 (worst slack +58)
+     - 0
+     - none
+     - 13
+     - 663,212
+     - 77,780
      - 416
 
 Worst setup path ending in each unit in the second run:
@@ -196,12 +204,14 @@ Worst setup path ending in each unit in the second run:
      - 
      - ``i_axi_rid`` to ``o_axi_rready``
 
-The one failing path runs from ``i_axi_rid`` through the per-ID select of ``r_burst_r`` and
-``i_fill_buf_busy`` in ``awl_axi`` to ``o_axi_rready``. It gets 483 ps between the two AXI
-budgets and needs 492 ps. The fix belongs in the RTL: the R channel is to be registered at the
-port by an ``awl_axi_skid``, so that ``o_axi_rready`` comes from a flop and the per-ID accept
-works on the registered beat. A first beat held in the skid register waits only for its own fill
-buffer, which drains without R, so the register adds no deadlock.
+The one failing path of the second run goes from ``i_axi_rid`` through the per-ID select of
+``r_burst_r`` and ``i_fill_buf_busy`` in ``awl_axi`` to ``o_axi_rready``. It gets 483 ps between
+the two AXI budgets and needs 492 ps. The RTL now registers one accept bit per read ID, and
+``o_axi_rready`` only selects it by ``i_axi_rid`` (finding T1 of the design review). A skid
+register on R would also have fixed the path, but it would refuse second beats while a first beat
+waits, which the specification does not allow. In the third run that path has +58 ps, the worst
+of the slice, and ``awl_ingress`` has the worst path inside a unit (+90 ps, ``i_rst_n`` to its
+credit counters).
 
 Size at 256 sets
 ----------------
