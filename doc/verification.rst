@@ -373,13 +373,13 @@ Exclusions are listed in ``dv/coverage_waivers.txt``, one per line with its reas
 a file and line range, or a section of the file (``ASSERTIONS``, from the section comment to
 ``endmodule``). We exclude the assertion sections, simulation-only checking code, constant
 functions evaluated at elaboration, unreachable defaults and two places where Verilator does not
-count a taken branch. The register unit testbench does not write coverage data yet, so ``awl_cfg``
-is measured at the top level only.
+count a taken branch. The register unit testbench writes its coverage data as well.
 
-We ran every test once with coverage on the RTL of the commit that made the tests run in
-parallel, with 3 jobs on a shared 8-core machine. The run took 44.6 minutes and 3,330 CPU
-seconds against 25.1 minutes and 1,830 CPU seconds without coverage, so coverage makes
-``make test`` about 80% slower, mostly in the C++ compile of the two top-level builds.
+The figures below come from the ``make test`` and ``make coverage`` of a CI run of the current
+tree on a clean clone. An earlier measurement on the same machine gave 44.6 minutes and 3,330 CPU
+seconds for ``make test`` with coverage against 25.1 minutes and 1,830 CPU seconds without, so
+coverage makes ``make test`` about 80% slower, mostly in the C++ compile of the two top-level
+builds.
 
 .. list-table::
    :header-rows: 1
@@ -390,25 +390,25 @@ seconds against 25.1 minutes and 1,830 CPU seconds without coverage, so coverage
      - Branches
      - Branches hit
    * - ``axi``
-     - 78
-     - 78 (100.0%)
+     - 86
+     - 86 (100.0%)
      - 32
      - 32 (100.0%)
    * - ``cfg``
      - 398
-     - 394 (99.0%)
+     - 398 (100.0%)
      - 106
-     - 104 (98.1%)
+     - 106 (100.0%)
    * - ``data``
      - 370
      - 370 (100.0%)
      - 120
      - 120 (100.0%)
    * - ``ingress``
-     - 372
-     - 370 (99.5%)
-     - 122
-     - 121 (99.2%)
+     - 408
+     - 406 (99.5%)
+     - 134
+     - 134 (100.0%)
    * - ``mshr``
      - 267
      - 267 (100.0%)
@@ -440,24 +440,21 @@ seconds against 25.1 minutes and 1,830 CPU seconds without coverage, so coverage
      - 134
      - 134 (100.0%)
    * - **total**
-     - 1987
-     - 1980 (99.6%)
-     - 660
-     - 657 (99.5%)
+     - 2031
+     - 2028 (99.9%)
+     - 672
+     - 672 (100.0%)
 
-The points not hit in that run, with the condition that a test must reach:
+The points not hit, with the condition that a test must reach:
 
-- ``awl_cfg``: the tag parity log cleared by a register write, a tag parity error with bad state
-  parity (``OCC_INEXACT`` set), and ``OCC_INEXACT`` cleared through ``STATUS``;
-- ``awl_ingress_entry``: an issue cancelled because its tag bank stalls (``i_issue_cancel``, a line that the ingress
-  rework has since removed);
-- ``awl_ingress_pick``: an entry that waits past the urgency threshold (128 cycles);
-- ``awl_tagpipe_decide``: a return for a full write-back buffer (``RET_WB_FULL``).
+- ``awl_ingress_pick``: an entry that waits past the urgency threshold (128 cycles), so the
+  urgent grant is never taken;
+- ``awl_tagpipe_decide``: a return for a data bank queue that is short (``RET_BANK_FULL``),
+  because ingress checks the bank queue room before issue.
 
 Status
 ======
 
-The testbench was built with Verilator 5.052 and linted with ``-Wall`` against a stand-in of the
-slice with the same ports, because the tag pipeline and tracker units were not yet in the tree.
-Every test ran to its result line on that stand-in, which makes no claim about the slice. No test
-has yet run against the RTL.
+Every test of ``dv/tests/list.txt`` and every unit testbench configuration ran in one CI run of
+the current tree on a clean clone: 168 passed, and ``cex_single_reservation`` failed as a listed
+known issue (finding P3 of the design review).
