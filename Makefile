@@ -81,9 +81,9 @@ elab: $(RTL_F)
 		|| { tail -n 40 $(BUILD_DIR)/elab/elab.log; exit 1; }
 
 # MUTANTS
-# Each mutant run uses two jobs itself. MUTANT_ARGS=--skip-baseline is for use after a passing
-# make test.
-MUTANT_JOBS ?= $(shell echo $$(( ($$(nproc) + 1) / 2 )))
+# A mutant run is mostly one simulation process after its build, so as many rows run as there are
+# cores. MUTANT_ARGS=--skip-baseline is for use after a passing make test.
+MUTANT_JOBS ?= $(shell nproc)
 MUTANT_ARGS ?=
 
 mutants:

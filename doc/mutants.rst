@@ -219,8 +219,12 @@ then holds from reset. As a check of that set-up, we ran the set-up of ``M05`` (
 were mapped) on a copy in which the reset value of ``p4_valid_r`` was flipped instead, and eqy
 reported the two as not equivalent.
 
-The status ``equivalent`` is given only by a proof in the same run. A proof that fails leaves
-the row ``survived``, and one that cannot run leaves it ``error``.
+The status ``equivalent`` is given only by a passing proof. Its note then records the SHA-1 of
+the original file that was compared (``[proved on file ...]``). With ``--reuse-proofs``, which CI
+uses, a row that is ``equivalent`` in the table, whose test still passes and whose file still has
+that digest keeps its status without a new proof, because the proof covers exactly that file. Any
+change to the file brings the proof back. A proof that fails leaves the row ``survived``, and one
+that cannot run leaves it ``error``.
 
 Table
 =====

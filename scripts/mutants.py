@@ -15,6 +15,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants.tsv"
 KNOWN = ROOT / "dv" / "tests" / "known_issues.txt"
+PROOF_RE = re.compile(r"\s*\[proved on file ([0-9a-f]{12})\]")
 WORK = ROOT / "build" / "mutants"
 COLUMNS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "seed",
            "status", "note"]
@@ -468,8 +469,19 @@ def run(args):
             result = run_test(tree, row["test"], args.timeout)
             status = {"pass": "survived", "fail": "killed"}.get(result, result)
             if status == "survived" and row["note"].startswith(EQUIVALENT):
-                proof = prove_equivalent(tree, row, gold, args.timeout)
+                # A proof holds while the file it compared is unchanged, so --reuse-proofs takes
+                # the digest recorded with the last passing proof instead of proving again.
+                digest = hashlib.sha1(gold.read_bytes()).hexdigest()[:12]
+                recorded = PROOF_RE.search(row["note"])
+                if args.reuse_proofs and row["status"] == "equivalent" and recorded \
+                        and recorded.group(1) == digest:
+                    proof = "pass"
+                else:
+                    proof = prove_equivalent(tree, row, gold, args.timeout)
                 status = {"pass": "equivalent", "fail": "survived"}.get(proof, proof)
+                if status == "equivalent":
+                    row["note"] = PROOF_RE.sub("", row["note"]).rstrip() + \
+                        " [proved on file %s]" % digest
         with lock:
             row["status"] = status
             print("%s %s %s:%s %s" % (row["id"], status, row["file"], row["line"],
@@ -509,6 +521,8 @@ def main():
     run_parser.add_argument("--rows", nargs="+", metavar="ID")
     run_parser.add_argument("--skip-baseline", action="store_true",
                             help="only after a passing make test")
+    run_parser.add_argument("--reuse-proofs", action="store_true",
+                            help="keep a recorded equivalence proof whose file is unchanged")
     args = parser.parse_args()
     args.table = args.table.resolve()
     return {"count": count, "draw": draw, "run": run}[args.command](args)
