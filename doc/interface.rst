@@ -827,3 +827,50 @@ state_parity}``. ``tag_parity`` is the even parity of the tag and ``state_parity
 ``set >> 2``. The testbench reads rows at quiescent points through
 ``u_tagpipe.g_bank[b].u_ram.mem[row]`` of the behavioural RAM model, after the row write buffers
 have drained.
+
+RAM wrappers
+------------
+
+Every array of more than 4,096 bits sits in a RAM wrapper from ``rtl/prim``. Simulation uses the
+behavioural model there, and synthesis uses the copy in ``syn/ram`` that tiles the array onto the
+platform's macros. RAM contents are not reset.
+
+``awl_ram_sp`` is one-port: one read or one write per cycle, read data two cycles after the read
+(macro read, then an output register). It holds the tag and data arrays.
+
+``awl_ram_2p`` has one read port and one write port, both on ``i_clk``, with a per-bit write mask.
+It holds the line buffers, which are written and read in the same cycle at the rates of the R
+stream, the bank writes, the forwards and the write-data path.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``i_rd_en``
+     - 1
+     - read ``i_rd_addr`` in this cycle
+   * - ``i_rd_addr``
+     - ``$clog2(DEPTH)``
+     - read address
+   * - ``o_rd_data``
+     - ``WIDTH``
+     - read data, valid in the cycle after ``i_rd_en`` and held until the next read
+   * - ``i_wr_en``
+     - 1
+     - write ``i_wr_addr`` in this cycle
+   * - ``i_wr_addr``
+     - ``$clog2(DEPTH)``
+     - write address
+   * - ``i_wr_data``
+     - ``WIDTH``
+     - write data
+   * - ``i_wr_mask``
+     - ``WIDTH``
+     - bits written where the mask bit is 1, the others keep their value
+
+A read and a write of different addresses in one cycle are independent. A read of the address
+written in the same cycle returns the contents from before the write, and the new contents are
+read from the next cycle on. Addresses must be below ``DEPTH`` whenever the matching enable is
+high.
