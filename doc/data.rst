@@ -229,3 +229,406 @@ Open points
   ``awl_mshr`` must ignore that pulse or use it consistently.
 - The slice interface document does not say what a merge does when it replaces every byte of a
   word with a double-bit error. We write it with good check bits, as described above.
+
+Line buffers in RAM
+===================
+
+This section is the plan for moving the line buffers out of flops. It is not built yet, and the
+sections above still describe the RTL as it stands. At 256 sets synthesis puts the fill buffers,
+the line store and the two write-data buffers of ``awl_ingress`` in flops behind 16-way and 8-way
+line muxes, about 176,000 cells together. Every array of more than 4,096 bits must sit in a RAM
+wrapper, so all four move into ``awl_ram_2p`` (slice interface, section "RAM wrappers"). The
+wrapper gives read data in the cycle after the read enable, holds it until the next read of the
+same wrapper, and returns the old contents on a read of the address written in the same cycle.
+
+The slice ports, the poison, forwarding, write-back and reset rules, and the order of bank
+accesses do not change. Fill readers, bank writes, W and the response port keep their rates. Bank
+writes from a buffer take one more cycle of latency when their bank was idle, and nothing else
+gets slower.
+
+Organisation
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Buffer
+     - Arrays
+     - Row
+     - Write port
+     - Read port
+   * - fill buffers (``awl_data_fill``)
+     - two copies of 16 x 512, copy R and copy B
+     - one line, row = read ID
+     - one R beat per cycle, masked to its half, into both copies
+     - copy R: fill reader; copy B: fill bank write
+   * - line store (``awl_data_store``)
+     - two arrays of 16 x 288, beat 0 and beat 1
+     - one beat, 256 data bits and 32 byte enables, row = write-back entry
+     - one line per cycle into both arrays (bank landing or slot copy)
+     - W, and forwards in the cycles W leaves free
+   * - write data (``awl_ingress_wdata``, WB and ST)
+     - one 8 x 576 array per class
+     - one line, beat ``b`` at bits ``288b`` up (data, then byte enables), row = slot
+     - one write-data beat per cycle, masked to its half
+     - slot read, one line per cycle
+
+On ``fakeregfile_32x46`` this is 12 macros per fill copy, 7 per line store array and 13 per
+write-data buffer, 64 macros in all. If the wrapper tiles onto ``fakeregfile_64x64`` instead it is
+8, 5 and 9, 44 in all. The choice is the wrapper's and does not change this plan.
+
+The present and poison bits of the line store, the error flags, readers and rows of the fill
+buffers, and the full-line flags of the write-data slots stay in flops. They are read in parallel
+or next to every read of the data, and they are what gates every read, so uninitialised RAM
+contents are never used.
+
+The fill buffers are duplicated rather than shared because both of their users need a whole line.
+On one read port, streaming misses at 0.40 lines per cycle would need 0.80 line reads per cycle,
+and each user would need a 512-bit staging register to survive the other's reads. Two copies give
+each user its own port, whose output holds until that user reads again.
+
+Buffer reads ahead of bank writes
+---------------------------------
+
+A full write, a partial write and a fill write take their line from a buffer, which now answers
+one cycle after the request. The bank therefore grants the buffer read one cycle before it loads
+its SRAM request register. We call that cycle the grant and the next cycle the load.
+
+- A bank may grant a buffer read in a cycle in which it is idle, or in which it is in the gap
+  after an SRAM access with no merge pending (``gap_r`` set, ``merge_hold_r`` clear, no load
+  pending). The turn between the fill and the head is decided as now, by ``prefer_fill_r``.
+- A grant pops the head (for a slot write) or marks the fill buffer's write done (for a fill). The
+  command's kind and row go into a load register, and the bank is reserved for the next cycle.
+- In the load cycle the SRAM request register takes the row and the buffer's read data, and
+  ``o_wr_now`` and the injection flip apply there. A partial write parks the data and byte enables
+  there as now.
+- Reads (``CMD_RD_RSP``, ``CMD_RD_WB``) still issue in an idle cycle and never use the gap.
+
+Back-to-back accesses keep their two-cycle spacing, because the grant of the next access falls in
+the gap cycle of the previous one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Cycle
+     - Before
+     - After
+   * - full write, idle bank
+     - t
+     - issue, slot read, request registered
+     - slot read granted, head popped
+   * -
+     - t+1
+     - SRAM write
+     - load: request registered from the slot data
+   * -
+     - t+2
+     - next issue
+     - SRAM write
+   * -
+     - t+3
+     -
+     - next issue
+   * - read, then full write
+     - t
+     - read issued
+     - read issued
+   * -
+     - t+1
+     - SRAM read
+     - SRAM read, slot read granted (gap)
+   * -
+     - t+2
+     - write issued, slot read
+     - load
+   * -
+     - t+3
+     - SRAM write
+     - SRAM write
+   * - partial write after a write
+     - g
+     - (previous SRAM access)
+     - slot read granted (gap)
+   * -
+     - g+1
+     - issue, slot read, data parked
+     - load, data parked
+   * -
+     - g+2, g+4
+     - SRAM read in g+2, decode in g+4
+     - SRAM read, decode in g+4, merge registered
+   * -
+     - g+5
+     - merge written, bank free in g+6
+     - SRAM write, bank free in g+6
+   * - fill write
+     - t
+     - grant, request registered from the fill line
+     - grant, copy B read
+   * -
+     - t+1
+     - SRAM write
+     - load from copy B
+   * -
+     - t+2
+     - bank free
+     - SRAM write
+
+In a busy bank the partial write takes the same cycles as before, because its grant uses the gap.
+It still holds its bank for five cycles after it is loaded.
+
+The order rules are kept. A victim read issued in ``t`` reaches the SRAM in ``t+1``. The fill
+into the same way can be granted in ``t+1`` at the earliest and is written in ``t+3``. The fill
+still waits for the pops of every command that was queued ahead of it, and a grant is a pop.
+
+Fill buffers
+------------
+
+Beat 0 and beat 1 of R are written into both copies in the cycle they arrive from ``awl_axi``, with
+the mask on their half of the row. A buffer is read only after its fill command is accepted, and
+the command is accepted no earlier than the cycle of beat 1, so a read always follows the write of
+both beats by at least one cycle. An assertion checks that no copy is read at a row written in the
+same cycle.
+
+The reader pick is unchanged. The pick registers ``pick_buf_r`` and reads copy R in the same cycle,
+so the line is on the copy's output when ``o_rd_valid`` rises. Copy R is read only by the pick,
+which happens only while no reader is waiting, so the line holds until the response scheduler
+takes it. After a take in ``T`` the next pick is in ``T+1`` and its line is valid in ``T+2``, as
+now, so the fill readers can still fill every take of a busy response port. The fill write
+arbiter reads copy B at its grant and drives ``o_wr_data`` from copy B in the load cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - R beats and fill commands
+     - copy R read
+     - copy B read
+     - response port
+   * - t
+     - beat 1 of buffer 3 written
+     - pick of buffer 5
+     - fill write of buffer 9 granted
+     - beat 0 of the previous line
+   * - t+1
+     - fill command of buffer 3 accepted
+     - (buffer 5 line held)
+     - (buffer 9 line loaded by its bank)
+     - beat 1 of the previous line, buffer 5 taken
+   * - t+2
+     - beat 0 of buffer 7 written
+     - pick of buffer 3
+     - fill write of buffer 3 granted
+     - beat 0 of buffer 5
+   * - t+3
+     - beat 1 of buffer 7 written
+     - (buffer 3 line held)
+     - (buffer 3 line loaded by its bank)
+     - beat 1 of buffer 5, buffer 3 taken
+   * - t+4
+     -
+     -
+     -
+     - beat 0 of buffer 3
+
+In every cycle each copy has at most one write (the R beat) and one read (its own user), so no
+user waits for another. ``o_fill_buf_busy`` and ``o_fill_closed`` keep their rules, with the close
+reported after the grant as now.
+
+Line store
+----------
+
+Every line store write is a whole line and writes both arrays, with every mask bit set. A bank
+landing writes in its landing cycle as now. A slot copy is granted the slot port in ``t`` and
+writes the line store in ``t+1``, so the copy now keeps out of the cycle after each landing
+rather than the landing cycle itself. Each bank reports ``o_store_next``, a line store read in the
+stage before its landing, and ``copy_go`` requires it to be clear in every bank. There is still one
+line store write per cycle.
+
+W reads are unchanged at the ports. ``awl_axi`` asks for beat ``b`` of entry ``e`` in ``t`` and
+takes the data in ``t+1``. The read goes to array ``b`` only. W reads alternate between the arrays,
+because ``ls_beat_r`` flips on every read, so in each cycle W uses at most one array.
+
+A forward now fetches its line before it can be taken. Two forward line registers of 512 bits are
+kept in forward queue order. When a register is free and the next queued forward has its entry
+present, the fetch reads each beat from whichever array W does not use in that cycle, both in one
+cycle when W is idle. Each beat is captured from the array output in the next cycle, before W can
+read that array again. The poison bit is taken at the start of the fetch. A forward is valid to the
+response scheduler when both beats are captured, and ``o_fwd_done`` still pulses in the cycle after
+the take. With W reading every cycle a fetch takes two cycles, and the second register fetches
+while the first waits, so forwards can still be taken one line every two cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - W
+     - array 0
+     - array 1
+     - write port
+   * - t
+     - beat 0 of entry 2 requested
+     - read entry 2 (W)
+     - read entry 6 (forward, beat 1)
+     - victim line of entry 9 lands
+   * - t+1
+     - beat 0 of entry 2 taken, beat 1 requested
+     - read entry 6 (forward, beat 0)
+     - read entry 2 (W)
+     - slot copy into entry 11
+   * - t+2
+     - beat 1 taken
+     - (idle)
+     - (idle)
+     -
+   * - t+3
+     - forward of entry 6 valid
+     -
+     -
+     -
+
+Entry 6 may be the entry that W is reading, because forwards and W both read data that is
+already present. A read never meets a write of the same entry: W reads an entry only after its AW,
+which follows ``o_wb_ready``, and a forward only after the present bit, which is set in the cycle
+after the write. Both are checked by assertions. The forward count of the entry is decremented by
+``o_fwd_done`` as now, so the entry cannot be freed and rewritten between a fetch and its take.
+
+Slot read port
+--------------
+
+``o_slot_rd_*`` becomes a request, and the data comes one cycle later. ``o_slot_release`` stays the
+registered grant, which is now the cycle in which the data is used.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Before
+     - After
+   * - ``o_slot_rd_valid`` (new)
+     -
+     - a slot read is granted in this cycle
+   * - ``o_slot_rd_cls``, ``o_slot_rd_slot``
+     - select the line of this cycle
+     - class and slot read when ``o_slot_rd_valid`` is high
+   * - ``i_slot_rd_data``, ``i_slot_rd_be``
+     - line of the selected slot, in the same cycle
+     - line of the slot read in the previous cycle
+   * - ``o_slot_release``
+     - one cycle after the data was taken
+     - in the cycle the data is taken, one cycle after the grant
+
+One slot read is granted per cycle, among the banks in their grant cycles and the line store
+copy, by the same round robin as now. The slot stays readable until ``o_slot_release`` has been
+seen by ``awl_ingress``, and a new beat can be written into it only after the entry is freed and
+taken again, at least two cycles after the read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Slot port
+     - Write-data beats
+     - Banks
+   * - t
+     - WB slot 2 read for bank 1 (partial write)
+     - beat 0 of WB slot 5 written
+     - bank 1 in its gap
+   * - t+1
+     - ST slot 4 read for the line store copy
+     - beat 1 of WB slot 5 written
+     - bank 1 loads slot 2 data and byte enables, WB slot 2 released
+   * - t+2
+     - WB slot 6 read for bank 3 (full write)
+     -
+     - ST slot 4 line written into the line store, ST slot 4 released
+   * - t+3
+     -
+     -
+     - bank 3 loads slot 6, WB slot 6 released
+
+A read and a beat write of the same write-data buffer in one cycle always name different slots,
+because a slot is read only after both of its beats have arrived and its write has committed.
+
+Other arrays
+------------
+
+No other array of the slice is above 4,096 bits. The largest ones, at full size:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Bits
+     - Stays in flops because
+   * - bank command queue, per bank
+     - 8 x 83 = 664
+     - small, and the head and the next entry are read every cycle with a push bypass
+   * - bank read result FIFO, per bank
+     - 2 x 527 = 1,054
+     - small, and all four heads feed the response scheduler in parallel every cycle
+   * - forward queue and line store copy queue
+     - 72 and 192
+     - small
+   * - tracker lines (``awl_mshr_trk``)
+     - 64 x 42 = 2,688
+     - compared with the lookup line every cycle
+   * - tracker set, way and way flag
+     - 64 x 16 = 1,024
+     - compared with the lookup set every cycle for the held ways
+   * - tracker reader lists
+     - 64 x 4 x 14 = 3,584
+     - below the limit. It is the one tracker field read by index only, so it could become a
+       64 x 56 two-port RAM if it grows
+   * - other tracker fields (state, count, partition, entry awaited, error)
+     - 64 x 17 = 1,088
+     - read by every tracker every cycle
+   * - write-back entry lines (``awl_mshr_wb``)
+     - 16 x 42 = 672
+     - compared with the lookup line every cycle
+   * - tag row write buffer, per tag bank (``awl_tagpipe_wbuf``)
+     - 2 x (672 + 9) = 1,362
+     - searched by row address on every lookup
+   * - tag pipeline window rows
+     - 3 x 672 = 2,016
+     - merged into every decision
+   * - ingress header entries
+     - 40 x 90 = 3,600, one entry per module
+     - every entry is compared and picked every cycle
+   * - ingress age and match matrices
+     - 1,600 and 992
+     - read in parallel by the pick
+   * - stash hint queue
+     - 32 x 48 = 1,536
+     - compared with every new hint for merging
+   * - fill buffer readers
+     - 16 x 4 x 14 = 896
+     - small
+   * - W skid buffer (``awl_axi``)
+     - 2 x 289 = 578
+     - small
+
+At 256 sets the tag rows are 720 bits wide, so a tag write buffer is 1,452 bits and the window is
+2,160. The tracker set field shrinks by three bits per tracker.
+
+Assertions and tests
+--------------------
+
+The present assertions stay. New ones: no read of a row written in the same cycle in any of the
+four buffers, a load follows every grant by exactly one cycle, no bank access within one cycle of
+another (``p_sram_spacing`` already covers this), one line store write per cycle counting copies in
+their write cycle, and forwards and W never read the same array in one cycle.
+
+The data unit testbench must model the slot port with data one cycle after the request. The rate
+test and the top-level performance tests measure whether the rates hold. New directed cases:
+
+- a fill whose beat 1 arrives in the cycle another buffer is picked for a reader, and a fill
+  command accepted in the cycle of its own beat 1;
+- W streaming back-to-back entries while a forward of one of them is fetched and a victim lands
+  in another;
+- a slot copy whose grant falls in the cycle before a landing, which must wait one cycle;
+- a partial write and a full write to one bank granted back to back from the gap cycles, under
+  fills to the same bank;
+- reset in the cycle of a buffer read grant, with a read of the same port in the first cycle
+  after reset.

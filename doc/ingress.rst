@@ -331,3 +331,21 @@ With the line and set rules in place we ran these top-level tests, which all pas
 The cover points were hit in ``p1_line_sleeper``, ``p2_set_sleeper``, ``cex_line_order``,
 ``cex_set_order`` and ``random_traffic`` (seed 1). The issue dropped by the hold check was seen in
 all of them except the two ``cex`` tests.
+
+Write data in RAM
+=================
+
+This is the planned change, not yet built. Each write class keeps its line data in one
+``awl_ram_2p`` of ``SLOTS`` rows by 576 bits, 8 x 576 at the default credits. Beat ``b`` of a slot
+is bits ``288b`` up of its row, 256 data bits followed by 32 byte enables. A write-data beat is
+written in the cycle it is accepted, masked to its half, so ``o_cwd_ready`` and ``o_swd_ready``
+keep their rules. The full-line flags stay in flops.
+
+The slot read port gains ``i_slot_rd_valid``. The class and slot given with it are read in that
+cycle, and ``o_slot_rd_data`` and ``o_slot_rd_be`` follow in the next cycle from the RAM of the
+registered class, with the byte enables forced to all ones for a full-line write. The data holds
+until the next slot read. ``i_slot_release`` still arrives one cycle after the read, so slot
+freeing and credits are unchanged. A slot is read only after both of its beats have arrived, and
+it is written again only after it has been freed and taken by a new write, so a read and a write
+of one row never fall in the same cycle. An assertion checks this. The data bank notes, section
+"Line buffers in RAM", give the timing on the data side.
