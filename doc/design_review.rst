@@ -150,3 +150,105 @@ where the table says otherwise.
      - ``RREADY`` selects a registered accept bit per read ID that is never less strict than the
        accept rule.
      - test ``corner_fill_interleave``, assertions in ``awl_axi``, ``make synth``
+
+Line buffers in RAM
+===================
+
+The plan that moves the fill buffers, the write-back line store and the WB and ST write-data
+buffers from flops into ``awl_ram_2p`` was reviewed in the same way, from the requirements, the
+architecture, the slice interface (section "RAM wrappers") and the plan itself (data bank notes,
+section "Line buffers in RAM", and ingress unit note, section "Write data in RAM"). The RTL was not
+read. The plan is not built yet, so none of these fixes is in the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - LB1
+     - Buffer 5 is picked in ``t``, so copy R is read in ``t`` and its line is on the output in
+       ``t+1``. The response channel is held off from ``t+1`` to ``t+3``, and copy R is not read
+       again while the reader waits. The plan relies on the wrapper holding its output until the
+       next read, but the macro it tiles onto (``fakeregfile_32x46``) drives ``rdata_out`` to X
+       after every cycle with ``ren_in`` low in its platform model, and its timing view promises no
+       hold. On the macro the reader takes an undefined line in ``t+4`` with status OK.
+     - data corruption
+     - The synthesis copy of ``awl_ram_2p`` provides the hold itself, by an output register loaded
+       in the cycle after each read or by keeping the last read address enabled. Copy R is the only
+       user that needs its output for more than one cycle, and its held row is never written while
+       the reader waits because its buffer is busy, so a repeated read is safe there.
+     - new test: data unit testbench holds the response channel off for several cycles after a
+       fill pick, run on the synthesis copy of the wrapper with a macro model that returns X when
+       not read. The netlist top-level test runs with response backpressure.
+   * - LB2
+     - A victim read of bank 2 lands in the line store in cycle ``L``. The plan says that a slot
+       copy "keeps out of the cycle after each landing". Built as written, a copy granted in
+       ``L-1`` writes the line store in ``L`` together with the landing, and one of the two lines
+       is lost. The ``o_store_next`` rule in the next sentence keeps the grant out of ``L-1``,
+       which is correct.
+     - lost write-back (text only)
+     - Say that a copy is never granted in the cycle before a landing, so that its write never
+       falls in a landing cycle.
+     - data unit testbench case "a slot copy whose grant falls in the cycle before a landing",
+       assertion of one line store write per cycle
+   * - LB3
+     - The plan says that only bank writes from an idle bank get slower. A read hit queued behind a
+       full write in an idle bank now issues in ``t+3`` instead of ``t+2``, because the write takes
+       a grant and a load cycle. A forward can no longer be taken as soon as its entry is present.
+       It is valid one cycle after the present bit with W idle and two cycles after with W
+       reading. Bounds that add up these latencies, such as the stated response bound of the
+       progress proof, were set from the old figures.
+     - wrong latency figure
+     - State the added latency of reads behind a buffer write and of forwards, and recheck the
+       bound of the progress property and the testbench time-outs against it.
+     - ``make formal`` (bounded progress) and its SVA in Verilator, test ``corner_read_wb_buffer``
+   * - LB4
+     - The plan turns ``o_slot_rd_*`` into a request with data one cycle later and moves
+       ``o_slot_release`` to the data cycle, but the slice interface, section "Data banks", still
+       says the slot is read combinationally. The specification decides where RTL and tests
+       disagree, so a data unit testbench written from it drives slot data in the request cycle
+       and fails the new RTL.
+     - specification gap
+     - Update the slice interface, section "Data banks", with ``o_slot_rd_valid``, the one-cycle
+       slot data, the release timing and the forward fetch, in the same change as the RTL.
+     - data unit testbench with the slot port modelled from the updated interface
+
+We also checked these points and found no fault:
+
+- Rates. Every R beat is written into both fill copies through their one write port. Copy R needs
+  one pick per two cycles at the response port's 0.5 lines per cycle, and copy B needs 0.40 bank
+  writes per cycle for streaming misses. Each line store array gives one read per cycle, so W at
+  one beat per cycle and forwards at one line per two cycles fill both arrays and no more. The slot
+  port stays at one read per cycle, and busy banks keep their two-cycle spacing, including a
+  partial write granted from the gap. Read hits never touch the buffers.
+- Macros. ``fakeregfile_32x46``, ``fakeregfile_64x64`` and ``fakeregfile_128x64`` of the ASAP7
+  platform have one read and one write port with a per-bit write mask in their timing views, and
+  the counts of 64 and 44 macros are right. Their platform Verilog models are not usable for
+  netlist simulation, because ``fakeregfile_64x64`` and ``fakeregfile_128x64`` are modelled as
+  one-port and ``fakeregfile_32x46`` ORs write data into the row and ignores the mask.
+  ``syn/config.mk`` lists only fakeram macros and filters out only fakeram models, so it must gain
+  the chosen macro and its model.
+- Same-cycle meetings. A fill buffer is read only after both beats and its fill command, a line
+  store entry only after its present bit or AW, and a write-data slot only after both beats and its
+  commit. A row is rewritten only after its buffer, entry or slot is freed, and the forward count
+  keeps an entry from being freed between a fetch and its take. We found no case of a read and a
+  write of one row in one cycle.
+- A slot copy writes the line store in ``t+1``. The plan should say that ``o_wb_ready`` and the
+  present bit follow that write and not the grant in ``t``, so that AW and W never read the entry
+  in the cycle it is written.
+- The text allows a fill command to be accepted in the cycle of beat 1. The pick and the copy B
+  grant must then come at least one cycle after the accept, as the timing table shows.
+- Reset. Every read of the four buffers is gated by reset state (busy, present and full-line flags,
+  pick and load registers), and no port accepts a transfer until the tag walk ends, so no RAM row is
+  read before it is written after a reset.
+- Errors. RRESP errors, fill readers, poison of the line store and the full-line flags stay in
+  flops and gate the RAM data. The write-data channels carry no poison, so there is nothing to
+  carry through the write-data RAM.
+- With ``WB_CREDITS`` or ``ST_CREDITS`` at 1 the wrapper address would be ``$clog2(1) = 0`` bits
+  wide. The parameter table gives no minimum for the credits.
+- The fill RAMs keep 16 rows at any ``TRACKERS``, and the two copies double the fill data state in
+  a formal build that contains ``awl_data``.
