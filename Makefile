@@ -48,11 +48,12 @@ lint-formal: $(RTL_F)
 	verilator --lint-only -Wall --quiet --top-module awl_formal_top $(VLT) -f $(RTL_F) $(FORMAL_SV)
 	slang -q -Werror --top awl_formal_top -D FORMAL -f $(RTL_F) $(FORMAL_SV)
 
-# The synthesis list is the simulation list with the macro-tiled RAM wrapper,
+# The synthesis list is the simulation list with the macro-tiled RAM wrappers,
 # followed by the macro models.
 lint-filelist: $(RTL_F) $(SYN_F)
-	diff <(sed 's#^rtl/prim/awl_ram_sp\.sv$$#syn/ram/awl_ram_sp.sv#' $(RTL_F)) \
-		<(grep -v '^syn/ram/\(fakeram\|awl_fakeram_model\)' $(SYN_F))
+	diff <(sed 's#^rtl/prim/\(awl_ram_sp\|awl_ram_2p\)\.sv$$#syn/ram/\1.sv#' $(RTL_F)) \
+		<(grep -v '^syn/ram/\(fakeram\|fakeregfile\|awl_fakeram_model\|awl_fakeregfile_model\)' \
+		$(SYN_F))
 
 lint-format:
 	@status=0; for file in $(SV_SOURCES); do \

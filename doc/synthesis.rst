@@ -16,6 +16,21 @@ Yosys reads ``syn/awl_syn.f`` through the slang frontend. The list is the simula
 4,096 bits onto the one-port fakeram macros of the platform. The macro models at the end of the
 list are for simulation and are not read by synthesis.
 
+The two-port wrapper is swapped the same way. ``syn/ram/awl_ram_2p.sv`` replaces
+``rtl/prim/awl_ram_2p.sv`` and tiles every array over 4,096 bits onto the 1R1W fakeregfile macros,
+which have a per-bit write mask. For each shape it takes the macro whose tiling has the least total
+area in the liberty views (82.4 um2 for ``fakeregfile_32x46``, 229.3 for ``fakeregfile_64x64``
+and 275.2 for ``fakeregfile_128x64``), tiled in width and, past the macro depth, in depth with a
+registered row select in front of the read mux. The line-buffer shapes of the data path
+(32 x 256, 32 x 288, 16 x 288, 16 x 576 and 8 x 576) all land on ``fakeregfile_32x46``, in 6, 7,
+7, 13 and 13 instances, while 64 x 128 takes two ``fakeregfile_64x64`` and 256 x 64 two rows of
+``fakeregfile_128x64``. The liberty views time ``rdata_out`` only after a read, so the wrapper
+keeps the last read word in a ``WIDTH``-bit register to hold ``o_rd_data`` between reads. They
+say nothing about a read and a write of one address on the same edge. We take the macro to return
+the old word there, as the simulation model does, and this must be confirmed for a real register
+file before tape-out. The prim unit tests run the wrapper with the macro models at all of these
+shapes.
+
 Two variables select what is built. Both are passed to the flow by the make targets.
 
 .. list-table::

@@ -6,6 +6,7 @@ rtl/prim/awl_rr_arb.sv
 rtl/prim/awl_secded_enc.sv
 rtl/prim/awl_secded_dec.sv
 rtl/prim/awl_ram_sp.sv
+rtl/prim/awl_ram_2p.sv
 rtl/awl_ingress_wdata.sv
 rtl/awl_ingress_pick.sv
 rtl/awl_ingress_entry.sv

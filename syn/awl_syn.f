@@ -6,6 +6,7 @@ rtl/prim/awl_rr_arb.sv
 rtl/prim/awl_secded_enc.sv
 rtl/prim/awl_secded_dec.sv
 syn/ram/awl_ram_sp.sv
+syn/ram/awl_ram_2p.sv
 rtl/awl_ingress_wdata.sv
 rtl/awl_ingress_pick.sv
 rtl/awl_ingress_entry.sv
@@ -41,3 +42,7 @@ syn/ram/fakeram_256x128.sv
 syn/ram/fakeram_256x64.sv
 syn/ram/fakeram7_256x32.sv
 syn/ram/fakeram7_64x256.sv
+syn/ram/awl_fakeregfile_model.sv
+syn/ram/fakeregfile_32x46.sv
+syn/ram/fakeregfile_64x64.sv
+syn/ram/fakeregfile_128x64.sv

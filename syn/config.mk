@@ -14,7 +14,7 @@ AWL_FIXED_UNITS := awl_axi awl_stash
 # end are for simulation only and are left out here.
 AWL_SOURCES := $(shell grep -E '^[^/#+-].*\.s?v$$' $(AWL_ROOT)/syn/awl_syn.f)
 export VERILOG_FILES := $(addprefix $(AWL_ROOT)/, \
-	$(filter-out syn/ram/fakeram% syn/ram/awl_fakeram_model.sv,$(AWL_SOURCES)))
+	$(filter-out syn/ram/fake% syn/ram/awl_fake%_model.sv,$(AWL_SOURCES)))
 export VERILOG_TOP_PARAMS = $(if $(filter $(AWL_TOP),$(AWL_FIXED_UNITS)),,SETS $(AWL_SETS))
 export SDC_FILE := $(AWL_ROOT)/syn/constraint.sdc
 
@@ -24,7 +24,8 @@ export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 
 # MACROS
-AWL_MACROS = fakeram7_256x256 fakeram_256x128 fakeram_256x64 fakeram7_256x32 fakeram7_64x256
+AWL_MACROS = fakeram7_256x256 fakeram_256x128 fakeram_256x64 fakeram7_256x32 fakeram7_64x256 \
+	fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(AWL_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(AWL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2
