@@ -31,6 +31,17 @@ tests=(
   "ram_syn_512x672|awl_ram_sp_tb|syn/ram/*.sv|-GDEPTH=512 -GWIDTH=672"
   "ram_syn_16x512|awl_ram_sp_tb|syn/ram/*.sv|-GDEPTH=16 -GWIDTH=512"
   "ram_syn_300x100|awl_ram_sp_tb|syn/ram/*.sv|-GDEPTH=300 -GWIDTH=100"
+  "ram2p_32x288|awl_ram_2p_tb|rtl/prim/awl_ram_2p.sv|-GDEPTH=32 -GWIDTH=288"
+  "ram2p_6x3|awl_ram_2p_tb|rtl/prim/awl_ram_2p.sv|-GDEPTH=6 -GWIDTH=3"
+  "ram2p_syn_32x256|awl_ram_2p_tb|syn/ram/*.sv|-GDEPTH=32 -GWIDTH=256"
+  "ram2p_syn_32x288|awl_ram_2p_tb|syn/ram/*.sv|-GDEPTH=32 -GWIDTH=288"
+  "ram2p_syn_16x288|awl_ram_2p_tb|syn/ram/*.sv|-GDEPTH=16 -GWIDTH=288"
+  "ram2p_syn_16x576|awl_ram_2p_tb|syn/ram/*.sv|-GDEPTH=16 -GWIDTH=576"
+  "ram2p_syn_8x576|awl_ram_2p_tb|syn/ram/*.sv|-GDEPTH=8 -GWIDTH=576"
+  "ram2p_syn_64x128|awl_ram_2p_tb|syn/ram/*.sv|-GDEPTH=64 -GWIDTH=128"
+  "ram2p_syn_96x90|awl_ram_2p_tb|syn/ram/*.sv|-GDEPTH=96 -GWIDTH=90"
+  "ram2p_syn_256x64|awl_ram_2p_tb|syn/ram/*.sv|-GDEPTH=256 -GWIDTH=64"
+  "ram2p_syn_8x64|awl_ram_2p_tb|syn/ram/*.sv|-GDEPTH=8 -GWIDTH=64"
 )
 
 if [[ $build_dir == --configs ]]; then
