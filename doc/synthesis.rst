@@ -28,8 +28,8 @@ registered row select in front of the read mux. The line-buffer shapes of the da
 keeps the last read word in a ``WIDTH``-bit register to hold ``o_rd_data`` between reads. They
 say nothing about a read and a write of one address on the same edge. We take the macro to return
 the old word there, as the simulation model does, and this must be confirmed for a real register
-file before tape-out. The prim unit tests run the wrapper with the macro models at all of these
-shapes.
+file before tape-out. The prim unit tests run the wrapper with the macro models at 32 x 256,
+16 x 288, 16 x 576, 64 x 128, 96 x 90 and 256 x 64.
 
 Two variables select what is built. Both are passed to the flow by the make targets.
 
