@@ -13,7 +13,9 @@ buffer, forwarding window, searches and reservations. Both run under rumur.
 configuration below and fails on an error, a crash or a run past five minutes.
 ``make -C model counterexamples`` clears one rule at a time and passes only if each verifier then
 reports its counterexample. It also runs ``cex_single_reservation``, which changes no rule and
-reports the open finding below. Neither target is part of CI.
+reports the open finding below. A counterexample target also fails when its verifier reports an
+error other than the assertion or deadlock that the target expects, so that a range error cannot
+stand in for the finding. Neither target is part of CI.
 
 What the models check
 =====================
@@ -55,8 +57,9 @@ Trackers issue AR at allocation, or once the write-back entry of their line is f
 in any order across trackers. In ``awl_msgs_errors`` it may carry an RRESP error, which answers
 every reader with ERR and keeps the way held until an internal operation invalidates it and the
 tracker frees. A write-back entry is issued (AW and W), the memory takes the data then, and B
-comes later. A full-line entry answers forwards until its B has arrived. In the model a read that
-finds it after its B misses, and its tracker waits for the entry to be freed.
+comes later. A full-line entry answers forwards until its B has arrived. A read that finds it after
+its B is returned with line busy and replays once the entry is freed. Only a read that finds a
+partial write-around allocates a tracker that waits, and its AR is sent once the entry is freed.
 
 The ingress side follows the interface specification (sections "Reservation and return" and
 "Issue rules"):
@@ -100,45 +103,54 @@ trackers and two write-back entries.
      - Read entries, write entries
      - Also covers
      - States
+     - Rules fired
      - Run time
    * - ``awl_msgs``
      - 3, 2
      - 2, 1
      - merges, forwards after B
-     - 129,818
-     - 28 s
+     - 147,456
+     - 880,259
+     - 26 s
    * - ``awl_msgs_writes``
      - 3, 2
      - 1, 2
      - same-class write order
      - 236,565
-     - 53 s
+     - 1,333,870
+     - 48 s
    * - ``awl_msgs_errors``
      - 2, 1
      - 2, 1
      - RRESP errors, cleans, more trackers than ways
-     - 50,200
+     - 50,674
+     - 212,992
      - 6 s
    * - ``awl_msgs_four``
      - 2, 1
      - 2, 2
      - two requests of each class together
-     - 101,210
-     - 17 s
+     - 136,159
+     - 578,665
+     - 22 s
    * - ``awl_msgs_errors_hold``
      - 2, 1
      - 2, 1
      - as ``awl_msgs_errors``, set rule as built
-     - 51,718
-     - 5 s
+     - 52,159
+     - 220,256
+     - 6 s
    * - ``awl_msgs_four_hold``
      - 2, 1
      - 2, 2
      - as ``awl_msgs_four``, set rule as built
-     - 103,387
-     - 14 s
+     - 137,867
+     - 583,760
+     - 20 s
 
-Run times are for two verifier threads on a shared, loaded machine, including the liveness pass.
+Run times are for two verifier threads on a shared machine with a load average near 28 on eight
+cores, including the liveness pass. The configurations with two read entries have more states than
+before reads that find a drained entry were returned (see "Decisions made for the models").
 
 It leaves out:
 
@@ -191,25 +203,29 @@ entries are not, because the victim pick and the allocation take the lowest free
      - Also covers
      - Depth
      - States
+     - Rules fired
      - Run time
    * - ``awl_pipe``
      - 2
      - hits that change the replacement bit only
      - full
      - 327,824
-     - 57 s
+     - 2,050,105
+     - 56 s
    * - ``awl_pipe_noalloc``
      - 2
      - no-allocate reads, so trackers can run out while ways are free
      - full
      - 734,428
-     - 106 s
+     - 4,862,832
+     - 137 s
    * - ``awl_pipe_three``
      - 3
      - three operations in flight
      - 21 rules
-     - 1,767,621
-     - 118 s
+     - 1,775,842
+     - 12,292,187
+     - 266 s
 
 All have three lines, two ways, two trackers and two write-back entries. ``awl_pipe_three`` is a
 bounded run without the liveness check, because the full run did not finish in five minutes (it
@@ -247,10 +263,11 @@ Decisions made for the models
   which never take a way. Both forms are run.
 - A set-full sleeper wakes on every tracker close, and a line sleeper on every tracker close and
   every freed write-back entry.
-- A read that finds a full-line write-back entry after its B allocates a tracker whose AR waits
-  until the entry is freed. The interface specification and the tag pipeline return such a read
-  with ``RET_LINE_BUSY`` instead, so it replays once the entry is freed. The earlier model checked
-  that form, and both pass.
+- A read that finds a full-line write-back entry after its B is returned with ``RET_LINE_BUSY``
+  and replays once the entry is freed, as the interface specification and the tag pipeline do.
+  The previous version of the message model let such a read allocate a tracker whose AR waited for
+  the entry to be freed. That form also passed every configuration, and it is no longer in the
+  model.
 - The memory performs a write when AW and W are sent and a read when R returns. No AR for a line
   may be outstanding while a write to it is, which the message model asserts.
 - A newer row write replaces a buffered write of the same row. The buffer thus holds at most one
@@ -281,8 +298,8 @@ Each rule is a constant ``FIX_...`` in its model. Clearing it reproduces the cou
      - Two reads take turns forwarding from a full-line write-back entry after its B. The forward
        count never returns to zero, so the entry is never freed and a write to the line sleeps
        forever.
-     - Once its B has arrived, an entry takes no new forward. A later read misses, and its
-       tracker sends AR after the entry is freed.
+     - Once its B has arrived, an entry takes no new forward. A later read is returned with line
+       busy and replays once the entry is freed.
    * - ``cex_reserve``
      - A read miss with a dirty victim sleeps for a write-back entry. Each freed entry is taken
        by a younger write-around of the write class before the read replays.
@@ -328,7 +345,15 @@ Open finding
 
 ``cex_single_reservation`` runs the message model with two read and two write entries, three lines
 and one way, and the rules as specified. It finds a request that loses its replay three times
-(2,877,525 states, 271 s, close to the limit). The case, as seen at the slice ports:
+(2,877,525 states, 271 s, in the version of the model in which a read after B took a tracker).
+With reads after B returned, the search reaches the same assertion after 3,311,420 states and
+14,789,215 rules, in 487 s with three verifier threads under a load average near 30. That is past
+the five-minute limit, so the target fails on its time-out at the default two threads on this
+machine. Two cuts did not bring it under the limit: a merge limit of one (with the forward count
+widened to the read entries) explored 3.25 million states in 355 s without an error, and a loss
+bound of one explored 2.45 million states in 305 s without an error. The new trace has 42 rules,
+and it has not been mapped back to the slice ports. The case found before, as seen at the slice
+ports:
 
 #. Both write-back entries are busy (a write-through and a write-around). A full-line write W to
    line B, whose partition does not allocate, is returned with ``RET_WB_FULL`` and takes the

@@ -42,6 +42,21 @@ COUNTEREXAMPLES := cex_class_order cex_late_forward cex_reserve cex_line_order \
                    cex_set_order cex_wake_from_issue cex_reserve_counts_p4 cex_window \
                    cex_window_depth cex_single_reservation
 
+# The error that each counterexample must end in. Any other error fails the
+# target, because a range or type error would otherwise pass for the finding.
+LOSES_REPLAY := a sleeping request loses its replay without bound
+STALE_ROW := the decision stage sees a stale row
+EXPECT_cex_class_order := requests of one class to one line commit out of arrival order
+EXPECT_cex_late_forward := forwards keep a drained write-back entry alive
+EXPECT_cex_reserve := $(LOSES_REPLAY)
+EXPECT_cex_line_order := $(LOSES_REPLAY)
+EXPECT_cex_set_order := $(LOSES_REPLAY)
+EXPECT_cex_wake_from_issue := deadlock
+EXPECT_cex_reserve_counts_p4 := an operation that changes the tag state finds no tracker
+EXPECT_cex_window := $(STALE_ROW)
+EXPECT_cex_window_depth := $(STALE_ROW)
+EXPECT_cex_single_reservation := $(LOSES_REPLAY)
+
 .PHONY: all counterexamples rumur clean
 .SECONDARY:
 
@@ -119,7 +134,7 @@ $(BUILD)/%.pass: $(BUILD)/%.bin
 	@grep -E '^\s+[0-9]+ states,' $(BUILD)/$*.log
 	@touch $@
 
-# A counterexample run passes when the verifier reports the error.
+# A counterexample run passes when the verifier reports the expected error.
 $(BUILD)/%.fail: $(BUILD)/%.bin
 	@echo "run $*, expecting an error"
 	@timeout $(TIMEOUT) ./$< > $(BUILD)/$*.log 2>&1; \
@@ -127,6 +142,10 @@ $(BUILD)/%.fail: $(BUILD)/%.bin
 	  if [ $$status -ne 1 ] || ! grep -q 'error(s) found' $(BUILD)/$*.log; then \
 	    tail -n 20 $(BUILD)/$*.log; \
 	    echo "FAIL $* found no counterexample (exit $$status)"; exit 1; \
+	  fi; \
+	  if [ -z '$(EXPECT_$*)' ] || ! grep -qF '$(EXPECT_$*)' $(BUILD)/$*.log; then \
+	    grep -m1 -A2 'error trace for the error' $(BUILD)/$*.log; \
+	    echo "FAIL $* found another error than '$(EXPECT_$*)'"; exit 1; \
 	  fi
 	@grep -m1 -A2 -e 'error trace for the error' -e 'violated' $(BUILD)/$*.log | grep -v '^$$' | tail -n 1
 	@touch $@

@@ -197,8 +197,7 @@ begin
   error "no way holds the line";
 end;
 
--- A read to a full-line entry whose B has arrived misses and waits for the
--- entry to be freed.
+-- A full-line entry answers reads of its line until its B has arrived.
 function Forwards(x: LineT): boolean;
 var b: WbT;
 begin
@@ -207,6 +206,18 @@ begin
   endif;
   b := WbOfLine(x);
   return wb[b].kind != K_AROUND & !(FIX_NO_LATE_FORWARD & wb[b].st = W_B_DONE);
+end;
+
+-- After its B a full-line entry keeps its line busy for reads, which are
+-- returned and replay once the entry is freed.
+function Drained(x: LineT): boolean;
+var b: WbT;
+begin
+  if !HasWb(x) then
+    return false;
+  endif;
+  b := WbOfLine(x);
+  return FIX_NO_LATE_FORWARD & wb[b].kind != K_AROUND & wb[b].st = W_B_DONE;
 end;
 
 -- POOLS
@@ -319,7 +330,7 @@ begin
   endif;
   switch entry[e].op
   case OP_READ:
-    return !Forwards(x);
+    return !Forwards(x) & !Drained(x);
   case OP_FULL:
     return !HasWb(x);
   else
@@ -606,9 +617,13 @@ begin
         entry[e].on_wb := b;
         return;
       endif;
+      if Drained(x) then
+        Sleep(e, R_LINE);
+        return;
+      endif;
     endif;
 
-    -- miss, which waits for a write-back entry of its line to be freed
+    -- miss, which waits for a partial write-back entry of its line to be freed
     if alloc & !AnyCandidate() then
       Sleep(e, R_SET);
       return;
