@@ -540,12 +540,13 @@ Each line miss takes one tracker. Tracker ``t`` reads with ``ARID = t mod 16``, 
 different IDs can return in any order with their beats interleaved. The slice accepts the first
 beat of a burst only when the fill buffer of that ID is free, and always accepts the second beat.
 
-Each write-back entry ``e`` writes with ``AWID = e``. The slice sends W beats in AW order, and the
-two beats of a burst are contiguous. Full lines are written with every strobe set. A partial
-write-around is written with its byte enables as strobes, and a beat can have no strobe set. The
-slice never has two write bursts for one line in flight, and never reads a line from memory while
-a write-back entry for that line exists. ``o_axi_bready`` is high whenever the slice is out of
-reset.
+Each write-back entry ``e`` writes with ``AWID = e``. The order of AW across different lines is
+free. AW for a line is sent only after the B of the previous write burst for that line, so the
+slice never has two write bursts for one line in flight, and the writes of one line reach memory in
+slice order. The slice sends W beats in AW order, and the two beats of a burst are contiguous. Full
+lines are written with every strobe set. A partial write-around is written with its byte enables
+as strobes, and a beat can have no strobe set. The slice never reads a line from memory while a
+write-back entry for that line exists. ``o_axi_bready`` is high whenever the slice is out of reset.
 
 Dirty data reaches memory exactly once for every eviction or clean of a dirty line.
 
