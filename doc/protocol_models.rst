@@ -232,6 +232,12 @@ bounded run without the liveness check, because the full run did not finish in f
 had reached 2.4 million states with 214,000 still queued). Its depth of 21 rules (accepts and
 cycles) holds the pipeline counterexamples found, the longest of which has 17.
 
+The pipeline model did not change with the message model, yet the bounded count of
+``awl_pipe_three`` differs from the 1,767,621 states recorded before. We take the difference to
+come from the two threads, since one of them can reach a state first on a longer path, which the
+bound then cuts. The same bounded run with one thread explored 1,937,953 states in 688 s without
+an error. The two-thread run took 266 s here, close to the limit.
+
 It leaves out:
 
 - more than one set or bank, the XOR bank fold and the bank preference of the arbiter;
