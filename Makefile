@@ -60,9 +60,10 @@ lint-format:
 	done; exit $$status
 
 # TEST
+# JOBS jobs at a time, or without JOBS on the jobserver of this make where it has one.
 test:
 	mkdir -p $(BUILD_DIR)
-	bash dv/run_tests.sh | tee $(BUILD_DIR)/test.log
+	+bash dv/run_tests.sh | tee $(BUILD_DIR)/test.log
 	tail -n 1 $(BUILD_DIR)/test.log | grep -Eq '^[1-9][0-9]* passed, 0 failed$$'
 
 test-prim:
@@ -81,13 +82,12 @@ elab: $(RTL_F)
 		|| { tail -n 40 $(BUILD_DIR)/elab/elab.log; exit 1; }
 
 # MUTANTS
-# A mutant run is mostly one simulation process after its build, so as many rows run as there are
-# cores. MUTANT_ARGS=--skip-baseline is for use after a passing make test.
-MUTANT_JOBS ?= $(shell nproc)
+# The rows share JOBS jobs (default: one per core), or without JOBS the jobserver of this make.
+# MUTANT_ARGS=--skip-baseline is for use after a passing make test.
 MUTANT_ARGS ?=
 
 mutants:
-	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS) $(MUTANT_ARGS)
+	+python3 scripts/mutants.py run $(MUTANT_ARGS)
 
 # FORMAL
 # Bounded proofs of the whole slice at 4 sets, 4 ways and 4 trackers. sby fails on a

@@ -3,8 +3,8 @@
 # With no name, runs every line of the test list and every unit testbench configuration. A name
 # selects the list lines of that top-level test, or with a "unit/" prefix a unit testbench
 # (unit/tagpipe) or one of its configurations (unit/tagpipe/small). Jobs run in parallel, JOBS at
-# a time (default: the number of processors). Prints one line per test and a final
-# "N passed, N failed" line.
+# a time, or on the jobserver of a calling make when JOBS is not set, or else one per processor.
+# Prints one line per test and a final "N passed, N failed" line.
 set -uo pipefail
 
 # Coverage is collected unless COVERAGE=0 (the mutant runs do not need it).
@@ -69,27 +69,34 @@ if [[ -f $known_file ]]; then
   done <"$known_file"
 fi
 
-# JOB POOL
-throttle() {
-  while (($(jobs -rp | wc -l) >= jobs_max)); do
-    wait -n
-  done
-}
+# JOBS
+# Every build and run is a target of one generated makefile, so that a single make jobserver shares
+# JOBS cores between the simulations and the C++ compiles of the builds.
+export build run_limit coverage
+export TB_CXX_OPT=${TB_CXX_OPT:-}
 
 # Each job writes its verdict lines (PASS|FAIL name detail) to its own result file.
 # TB_CXX_OPT sets the C++ optimization of the top-level builds (the mutant runs use -O0).
+# Verilator writes the model in many files with no large function, and make compiles them on the
+# jobserver, the largest first, so that the build does not end on one long compile.
 build_top() {
-  local config=$1 dir=$build/$1
-  local make_flags=()
-  [[ -n ${TB_CXX_OPT:-} ]] && make_flags=(-MAKEFLAGS "OPT_FAST=$TB_CXX_OPT OPT_GLOBAL=$TB_CXX_OPT")
+  local config=$1 defines=$2 dir=$build/$1
+  local make_flags=() objects
+  [[ -n $TB_CXX_OPT ]] && make_flags=("OPT_FAST=$TB_CXX_OPT" "OPT_SLOW=$TB_CXX_OPT"
+    "OPT_GLOBAL=$TB_CXX_OPT")
   mkdir -p "$dir"
   # shellcheck disable=SC2086
-  if verilator --binary --timing --assert $coverage -O2 -j 2 -Wall -Wno-fatal \
-    --x-initial unique --x-assign unique --timescale 1ns/1ps "${make_flags[@]}" \
-    --top-module tb_top --Mdir "$dir/obj" ${config_defines[$config]} \
-    -f rtl/awl.f -f dv/tb.f >"$dir/build.log" 2>&1; then
+  verilator --cc --exe --main --timing --assert $coverage -O2 --output-groups 0 \
+    --output-split-cfuncs 10000 -Wall -Wno-fatal --x-initial unique --x-assign unique \
+    --timescale 1ns/1ps --top-module tb_top --Mdir "$dir/obj" $defines \
+    -f rtl/awl.f -f dv/tb.f >"$dir/build.log" 2>&1 || return 0
+  objects=$(cd "$dir/obj" &&
+    sed -n 's/^  \(Vtb_top[A-Za-z0-9_]*\) \\$/\1.cpp/p' Vtb_top_classes.mk |
+    xargs ls -S | sed 's/\.cpp$/.o/')
+  # shellcheck disable=SC2086
+  make -C "$dir/obj" -f Vtb_top.mk "${make_flags[@]}" $objects Vtb_top >>"$dir/build.log" 2>&1 &&
     touch "$dir/built"
-  fi
+  return 0
 }
 
 run_top() {
@@ -99,18 +106,19 @@ run_top() {
     echo "FAIL $name seed $seed $config (no build, see $build/$config/build.log)" >"$result"
     return
   fi
+  local start=$SECONDS
   timeout "$run_limit" "$build/$config/obj/Vtb_top" +TEST="$name" +SEED="$seed" \
     +verilator+rand+reset+2 +verilator+seed+"$seed" \
     +verilator+coverage+file+"$build/coverage/top.$config.$name.$seed.dat" >"$log" 2>&1
-  local status=$?
+  local status=$? took="($((SECONDS - start)) s)"
   if [[ $status -eq 0 ]] && grep -q "^TEST $name PASSED$" "$log"; then
-    echo "PASS $name seed $seed $config" >"$result"
+    echo "PASS $name seed $seed $config $took" >"$result"
   elif [[ $status -eq 124 ]]; then
     echo "FAIL $name seed $seed $config (time-out after ${run_limit} s, see $log)" >"$result"
   else
     local reason
     reason=$(grep -m1 "^TEST $name FAILED" "$log" | sed "s/^TEST $name FAILED //")
-    echo "FAIL $name seed $seed $config ${reason:-(exit $status, see $log)}" >"$result"
+    echo "FAIL $name seed $seed $config $took ${reason:-(exit $status, see $log)}" >"$result"
   fi
 }
 
@@ -127,38 +135,64 @@ run_unit() {
     echo "FAIL unit/$unit/$config (script exit $status, see $log)" >>"$result"
   fi
 }
+export -f build_top run_top run_unit
 
 # RUNS
-declare -A build_pid=()
-# Unit testbenches start first, beside the two top-level builds, so the longest jobs overlap.
-index=0
-for entry in "${unit_runs[@]}"; do
-  throttle
-  # shellcheck disable=SC2086
-  run_unit $entry $index &
-  index=$((index + 1))
-done
+# The top-level builds come first and the unit testbenches next, so that the longest jobs overlap.
+# The runs of the full configuration come before the others because they are the longest.
+jobs_file=$build/jobs.mk
+{
+  echo "SHELL := bash"
+  echo ".SHELLFLAGS := -c"
+  configs=()
+  for config in $(printf '%s\n' "${top_runs[@]}" | awk '{print $3}' | sort -u); do
+    if [[ -z ${config_defines[$config]+set} ]]; then
+      echo "unknown configuration $config in $list" >&2
+      continue
+    fi
+    configs+=("$config")
+    rm -f "$build/$config/built"
+    printf 'build.%s:\n\t+build_top %s "%s"\n' "$config" "$config" "${config_defines[$config]}"
+  done
+  goals=("${configs[@]/#/build.}")
 
-for config in $(printf '%s\n' "${top_runs[@]}" | awk '{print $3}' | sort -u); do
-  if [[ -z ${config_defines[$config]+set} ]]; then
-    echo "unknown configuration $config in $list"
-    continue
-  fi
-  rm -f "$build/$config/built"
-  throttle
-  build_top "$config" &
-  build_pid[$config]=$!
-done
+  index=0
+  for entry in "${unit_runs[@]}"; do
+    printf 'unit.%d:\n\t+run_unit %s %d\n' "$index" "$entry" "$index"
+    goals+=("unit.$index")
+    index=$((index + 1))
+  done
 
-index=0
-for entry in "${top_runs[@]}"; do
-  read -r name seed config <<<"$entry"
-  [[ -n ${build_pid[$config]:-} ]] && wait "${build_pid[$config]}" 2>/dev/null
-  throttle
-  run_top "$name" "$seed" "$config" "$index" &
-  index=$((index + 1))
-done
-wait
+  index=0
+  first=()
+  rest=()
+  for entry in "${top_runs[@]}"; do
+    read -r name seed config <<<"$entry"
+    if [[ -n ${config_defines[$config]+set} ]]; then
+      printf 'top.%d: build.%s\n' "$index" "$config"
+    else
+      printf 'top.%d:\n' "$index"
+    fi
+    printf '\trun_top %s %s %s %d\n' "$name" "$seed" "$config" "$index"
+    if [[ $config == full ]]; then
+      first+=("top.$index")
+    else
+      rest+=("top.$index")
+    fi
+    index=$((index + 1))
+  done
+  goals+=("${first[@]}" "${rest[@]}")
+  echo ".PHONY: all ${goals[*]}"
+  echo "all: ${goals[*]}"
+} >"$jobs_file"
+
+# Without JOBS, the jobs join the jobserver of a make above this script where there is one.
+if [[ -z ${JOBS:-} && ${MAKEFLAGS:-} == *jobserver-auth=* ]]; then
+  make -k -f "$jobs_file" all >"$build/jobs.log" 2>&1
+else
+  env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -k -j "$jobs_max" -f "$jobs_file" all \
+    >"$build/jobs.log" 2>&1
+fi
 
 # SUMMARY
 # A failing test is reported as KNOWN and does not count when its name, or for a unit testbench

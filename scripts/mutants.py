@@ -9,6 +9,7 @@ import signal
 import subprocess
 import sys
 import threading
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -35,8 +36,8 @@ SHARES = {
     "awl_axi": (1, 1),
     "awl_cfg": (2, 2),
 }
-TESTS = {"awl_data": "dv/unit/data/run.sh", "awl_cfg": "dv/unit/cfg/run.sh",
-         "awl_mshr": "dv/unit/mshr/run.sh", "awl_tagpipe": "dv/unit/tagpipe/run.sh"}
+TESTS = {"awl_data": "dv/run_tests.sh unit/data", "awl_cfg": "dv/run_tests.sh unit/cfg",
+         "awl_mshr": "dv/run_tests.sh unit/mshr", "awl_tagpipe": "dv/run_tests.sh unit/tagpipe"}
 GONE = ("no build", "line gone")
 WAIVED = "waived:"
 EQUIVALENT = "equivalent:"
@@ -322,14 +323,58 @@ def draw(args):
     write_table(args.table, rows)
 
 
-def run_test(tree, test, timeout):
+class Tokens:
+    """Tokens of a make jobserver, with the one implicit token that a make client holds."""
+
+    def __init__(self, jobs):
+        found = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+        self.path = None
+        if jobs is None and found:
+            self.fd = os.open(found.group(1), os.O_RDWR)
+            self.makeflags = os.environ["MAKEFLAGS"]
+            self.jobs = int((re.search(r"-j(\d+)", self.makeflags) or [0, 1])[1])
+        else:
+            self.jobs = jobs or len(os.sched_getaffinity(0))
+            WORK.mkdir(parents=True, exist_ok=True)
+            self.path = WORK / "jobserver"
+            self.path.unlink(missing_ok=True)
+            os.mkfifo(self.path)
+            self.fd = os.open(self.path, os.O_RDWR)
+            os.write(self.fd, b"+" * (self.jobs - 1))
+            self.makeflags = " -j%d --jobserver-auth=fifo:%s" % (self.jobs, self.path)
+        self.spare = True
+        self.lock = threading.Lock()
+
+    def acquire(self):
+        with self.lock:
+            if self.spare:
+                self.spare = False
+                return None
+        return os.read(self.fd, 1)
+
+    def release(self, token):
+        if token is None:
+            with self.lock:
+                self.spare = True
+        else:
+            os.write(self.fd, token)
+
+    def close(self):
+        os.close(self.fd)
+        if self.path:
+            self.path.unlink()
+
+
+def run_test(tree, test, timeout, makeflags):
     """Run one test in a tree; return 'pass', 'fail', 'no build', 'timed out' or 'error'."""
     if not (tree / test.split()[0]).is_file():
         return "error"
     # A mutant run needs no coverage, and the top-level build compiles its C++ without
-    # optimization because its short tests take less time than the optimized compile.
-    environment = dict(os.environ, JOBS=os.environ.get("JOBS", "2"), COVERAGE="0",
-                       TB_CXX_OPT="-O0")
+    # optimization because its short tests take less time than the optimized compile. The make
+    # below the test joins the jobserver of this script, so every row shares the same cores.
+    environment = dict(os.environ, COVERAGE="0", TB_CXX_OPT="-O0",
+                       MAKEFLAGS=makeflags)
+    environment.pop("JOBS", None)
     with (tree / "mutant.log").open("w") as log:
         process = subprocess.Popen(["bash"] + test.split(), cwd=tree, stdout=log,
                                    stderr=subprocess.STDOUT, start_new_session=True,
@@ -341,25 +386,30 @@ def run_test(tree, test, timeout):
             process.wait()
             return "timed out"
     if test.split()[0] == TOP_TESTS:
-        return top_result(tree / "mutant.log", code)
+        return top_result(tree, tree / "mutant.log", code)
     if code == 0:
         return "pass"
-    # Each test script logs a Verilator build to <folder>.log and builds into <folder>.
-    builds = [log.with_suffix("") for log in (tree / "build").rglob("*.log")]
+    return "fail" if unit_built(tree / "build") else "no build"
+
+
+def unit_built(folder):
+    """Each unit test script logs a Verilator build to <folder>.log and builds into <folder>."""
+    builds = [log.with_suffix("") for log in folder.rglob("*.log")]
     if not builds:
-        return "error"
-    built = all(folder.is_dir() and any(entry.name.startswith("V") and entry.is_file()
-                                        and os.access(entry, os.X_OK)
-                                        for entry in folder.iterdir()) for folder in builds)
-    return "fail" if built else "no build"
+        return False
+    return all(build.is_dir() and any(entry.name.startswith("V") and entry.is_file()
+                                      and os.access(entry, os.X_OK)
+                                      for entry in build.iterdir()) for build in builds)
 
 
-def top_result(log, code):
+def top_result(tree, log, code):
     """Read the verdict lines of dv/run_tests.sh. A test listed as a known issue still counts."""
     verdicts = [line.split(None, 1) for line in log.read_text(errors="replace").splitlines()
                 if line.startswith(("PASS ", "FAIL ", "KNOWN "))]
     failed = [rest for verdict, rest in verdicts if verdict != "PASS"]
-    if any("(no build" in rest for rest in failed):
+    units = {rest.split()[0].split("/")[1] for rest in failed if rest.startswith("unit/")}
+    if any("(no build" in rest for rest in failed) \
+            or any(not unit_built(tree / "build" / "tb" / "unit" / unit) for unit in units):
         return "no build"
     if any("(time-out after" in rest for rest in failed):
         return "timed out"
@@ -437,12 +487,24 @@ def run(args):
                 sys.exit("%s names known issues %s: run its baseline" % (row["id"],
                                                                          " ".join(listed)))
 
+    # One make jobserver serves every row: that of a calling make when JOBS and --jobs are not
+    # given, else one of our own. A row holds one token while it runs, and the builds and runs
+    # below it take further tokens as they come free.
+    tokens = Tokens(args.jobs)
+
+    def with_token(tree, test):
+        token = tokens.acquire()
+        try:
+            return run_test(tree, test, args.timeout, tokens.makeflags)
+        finally:
+            tokens.release(token)
+
     def baseline(test):
         tree = WORK / ("baseline-" + hashlib.sha1(test.encode()).hexdigest()[:8])
         copy_tree(tree)
-        return test, tree, run_test(tree, test, args.timeout)
+        return test, tree, with_token(tree, test)
 
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+    with ThreadPoolExecutor(max_workers=tokens.jobs) as pool:
         tests = [] if args.skip_baseline else sorted({row["test"] for row in selected})
         for test, tree, result in pool.map(baseline, tests):
             if result != "pass":
@@ -451,6 +513,8 @@ def run(args):
     lock = threading.Lock()
 
     def one(row):
+        start = time.monotonic()
+        status_note = ""
         tree = WORK / row["id"]
         copy_tree(tree)
         path = tree / row["file"]
@@ -466,8 +530,13 @@ def run(args):
             text = lines[number - 1]
             lines[number - 1] = text[:len(text) - len(text.lstrip())] + row["new"] + "\n"
             path.write_text("".join(lines))
-            result = run_test(tree, row["test"], args.timeout)
+            result = with_token(tree, row["test"])
             status = {"pass": "survived", "fail": "killed"}.get(result, result)
+            if status == "killed" and row["test"].startswith(TOP_TESTS + " "):
+                status_note = " by " + ", ".join(
+                    " ".join(line.split()[1:7]) for line in
+                    (tree / "mutant.log").read_text(errors="replace").splitlines()
+                    if line.startswith(("FAIL ", "KNOWN ")))
             if status == "survived" and row["note"].startswith(EQUIVALENT):
                 # A proof holds while the file it compared is unchanged, so --reuse-proofs takes
                 # the digest recorded with the last passing proof instead of proving again.
@@ -484,14 +553,18 @@ def run(args):
                         " [proved on file %s]" % digest
         with lock:
             row["status"] = status
-            print("%s %s %s:%s %s" % (row["id"], status, row["file"], row["line"],
-                                      row["operator"]), flush=True)
+            print("%s %s %s:%s %s (%d s)%s" % (row["id"], status, row["file"], row["line"],
+                                              row["operator"], time.monotonic() - start,
+                                              status_note), flush=True)
             write_table(args.table, rows)
         if status in ("killed", "equivalent", "no build", "line gone"):
             shutil.rmtree(tree, ignore_errors=True)
 
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        list(pool.map(one, selected))
+    # Rows with a top-level build start first, because they take the longest.
+    order = sorted(selected, key=lambda row: not row["test"].startswith(TOP_TESTS + " "))
+    with ThreadPoolExecutor(max_workers=tokens.jobs) as pool:
+        list(pool.map(one, order))
+    tokens.close()
 
     counts = {}
     for row in selected:
@@ -517,7 +590,8 @@ def main():
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--unit", choices=UNITS)
     run_parser.add_argument("--timeout", type=int, default=3600)
-    run_parser.add_argument("--jobs", type=int, default=1)
+    run_parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS") or 0) or None,
+                            help="default: JOBS, else a calling make's jobs, else one per core")
     run_parser.add_argument("--rows", nargs="+", metavar="ID")
     run_parser.add_argument("--skip-baseline", action="store_true",
                             help="only after a passing make test")

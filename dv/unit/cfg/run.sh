@@ -6,6 +6,10 @@ set -euo pipefail
 coverage=--coverage-line
 [[ ${COVERAGE:-1} == 0 ]] && coverage=
 
+# Under make, the C++ compile takes its jobs from the jobserver of that make.
+build_jobs="-j 2"
+[[ ${MAKEFLAGS:-} == *jobserver-auth* ]] && build_jobs="--output-groups 2"
+
 cd "$(dirname "$0")/../../.."
 root=$(pwd)
 build_dir=${1:-build/cfg}
@@ -37,7 +41,7 @@ for entry in "${configs[@]}"; do
   dir="$build_dir/$name"
   log="$dir.log"
   # shellcheck disable=SC2086
-  if verilator --cc --exe --build -j 2 --quiet --assert $coverage -Wno-fatal -Wno-lint -Wno-style \
+  if verilator --cc --exe --build $build_jobs --quiet --assert $coverage -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique --top-module awl_cfg_harness --Mdir "$dir" \
     -CFLAGS "-O1 -I$root/sw" -o Vawl_cfg_harness $params $sources >"$log" 2>&1 &&
     "$dir/Vawl_cfg_harness" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" \

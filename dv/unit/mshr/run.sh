@@ -6,6 +6,10 @@ set -euo pipefail
 coverage=--coverage-line
 [[ ${COVERAGE:-1} == 0 ]] && coverage=
 
+# Under make, the C++ compile takes its jobs from the jobserver of that make.
+build_jobs="-j 2"
+[[ ${MAKEFLAGS:-} == *jobserver-auth* ]] && build_jobs="--output-groups 2"
+
 build_dir=${1:-build/mshr}
 shift || true
 selected=" $* "
@@ -36,7 +40,7 @@ for entry in "${configs[@]}"; do
   dir="$build_dir/$name"
   log="$dir.log"
   # shellcheck disable=SC2086
-  if verilator --binary -j 2 --quiet --assert --timing $coverage -Wno-fatal -Wno-lint -Wno-style --unroll-count 4 \
+  if verilator --binary $build_jobs --quiet --assert --timing $coverage -Wno-fatal -Wno-lint -Wno-style --unroll-count 4 \
     --x-assign unique --x-initial unique --top-module awl_mshr_tb --Mdir "$dir" \
     $params -GSEED="$seed" $sources >"$log" 2>&1 &&
     "$dir/Vawl_mshr_tb" +verilator+rand+reset+2 +verilator+seed+"$seed" \

@@ -6,6 +6,10 @@ set -euo pipefail
 coverage=--coverage-line
 [[ ${COVERAGE:-1} == 0 ]] && coverage=
 
+# Under make, the C++ compile takes its jobs from the jobserver of that make.
+build_jobs="-j 2"
+[[ ${MAKEFLAGS:-} == *jobserver-auth* ]] && build_jobs="--output-groups 2"
+
 build_dir=${1:-build/tagpipe}
 shift || true
 selected=" $* "
@@ -45,7 +49,7 @@ for entry in "${configs[@]}"; do
   dir="$build_dir/$name"
   log="$dir.log"
   # shellcheck disable=SC2086
-  if ! verilator --binary -j 2 --quiet --assert --timing $coverage -Wall -Wno-fatal \
+  if ! verilator --binary $build_jobs --quiet --assert --timing $coverage -Wall -Wno-fatal \
     --x-assign unique --x-initial unique --top-module awl_tagpipe_tb --Mdir "$dir" \
     $params "${sources[@]}" >"$log" 2>&1; then
     echo "FAIL $name/build (see $log)"
