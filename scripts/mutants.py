@@ -532,7 +532,7 @@ def run(args):
             path.write_text("".join(lines))
             result = with_token(tree, row["test"])
             status = {"pass": "survived", "fail": "killed"}.get(result, result)
-            if status == "killed" and row["test"].startswith(TOP_TESTS + " "):
+            if status == "killed" and row["test"].startswith(TOP_TESTS):
                 status_note = " by " + ", ".join(
                     " ".join(line.split()[1:7]) for line in
                     (tree / "mutant.log").read_text(errors="replace").splitlines()
@@ -561,7 +561,8 @@ def run(args):
             shutil.rmtree(tree, ignore_errors=True)
 
     # Rows with a top-level build start first, because they take the longest.
-    order = sorted(selected, key=lambda row: not row["test"].startswith(TOP_TESTS + " "))
+    order = sorted(selected, key=lambda row: all(name.startswith("unit/")
+                                                  for name in row["test"].split()[1:]))
     with ThreadPoolExecutor(max_workers=tokens.jobs) as pool:
         list(pool.map(one, order))
     tokens.close()
