@@ -81,28 +81,19 @@ that a unit drawn later takes exactly its share.
      - 2
 
 A unit's rows are drawn in the landing in which its own tests first pass. ``awl_tagpipe``,
-``awl_mshr``, ``awl_data`` and ``awl_cfg`` have unit testbenches, and each of their rows runs the
-whole unit script. ``awl_ingress``, ``awl_part``, ``awl_stash`` and ``awl_axi`` have no testbench of their own, so
-their own tests are top-level tests, and their rows run a short list of them through
-``dv/run_tests.sh``. The lists hold only tests of the small configuration, so that a row needs one
-top-level build.
+``awl_mshr``, ``awl_data`` and ``awl_cfg`` have unit testbenches, and their rows were drawn with
+the whole testbench as their test. ``awl_ingress``, ``awl_part``, ``awl_stash`` and ``awl_axi``
+have no testbench of their own, so their own tests are top-level tests, and their rows were drawn
+with a short list of them, all of the small configuration, so that a row needs one top-level
+build.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Top-level tests of its rows
-   * - ``awl_ingress``
-     - ``random_traffic`` (4 seeds), ``credits_classes``, ``corner_credit_cycling``,
-       ``p1_line_sleeper``, ``p2_set_sleeper``, ``arb_weights``, ``reset_mid_traffic`` (2 seeds)
-   * - ``awl_part``
-     - ``random_traffic`` (4 seeds), ``corner_mask_shrink``, ``stash_modes``, ``registers``
-   * - ``awl_stash``
-     - ``stash_modes``, ``corner_stash_evict``, ``random_traffic`` (4 seeds),
-       ``corner_credit_cycling``
-   * - ``awl_axi``
-     - ``random_traffic`` (4 seeds), ``axi_errors``, ``corner_read_wb_buffer``,
-       ``reset_mid_traffic`` (2 seeds)
+We then ran every killed row against each test of its list, or each configuration of its
+testbench, and gave it the cheapest one that killed it. Most rows are killed by the smallest
+configuration of their testbench. ``M04`` survives the ``formal_size`` and ``small``
+configurations of the tag pipeline testbench, which have 4 ways, and is killed by ``wide``, which
+has 16. A top-level row is killed within seconds, so its cost is the small top-level build, and
+it names one test, or for ``M28`` the two seeds of ``reset_mid_traffic``. The equivalent rows
+keep the tests they were drawn with.
 
 A line is control if it starts an ``if``, ``case`` or ``for``, steps a counter, or assigns or
 connects a signal whose name, read from its end, names a control word (valid, ready, state,
@@ -142,21 +133,32 @@ Running
 =======
 
 ``run`` first runs each named test once on an unchanged copy, and stops with an error if one
-fails. With ``--skip-baseline`` it leaves these runs out. CI does so, because it runs the mutants
-right after a passing ``make test``, which runs every test a row names. The script refuses the
-option when a row names a test listed as a known issue. Then, for each live row, it copies the tree, checks that the old text is still on its
-line, replaces the line, and runs the row's test there, ``--jobs`` rows at a time. ``--rows``
-followed by row ids runs only those rows. No unit test script can run a single case, so the test
-of each row is the whole script.
+fails. With ``--skip-baseline`` it leaves these runs out. CI does so, because the make that runs
+the mutants fails unless ``make test`` passes every test a row names. The script refuses the
+option when a row names a test listed as a known issue. Then, for each live row, it copies the
+tree, checks that the old text is still on its line, replaces the line, and runs the row's test
+there. ``--rows`` followed by row ids runs only those rows.
 
-Mutant runs build without coverage (``COVERAGE=0``). A top-level row runs ``dv/run_tests.sh``
-with its tests in the copy, with ``JOBS=2`` unless ``JOBS`` is set, and compiles the testbench's
-C++ without optimization (``TB_CXX_OPT=-O0``), which takes about a third of the optimized
-compile, while its short tests run about seven times slower. Its result is read from the verdict lines of that script. A ``FAIL`` line that
-reports no build makes the row ``no build``, and one that reports the script's own time-out makes
-it ``timed out``. Any other ``FAIL`` line, or a ``KNOWN`` line, is a kill, because the baseline
-run of the same tests passed. A test stopped by the testbench watchdog has failed, and that is a
-kill.
+Every test of a row is run through ``dv/run_tests.sh`` in the copy, so a row can name a single
+top-level test, a whole unit testbench (``unit/tagpipe``) or one of its configurations
+(``unit/tagpipe/small``). A row names the cheapest test that we have seen kill it, and rows whose
+simulation survives keep the test they were drawn with. The rows with a top-level build start
+first, because they take longest.
+
+The rows share one make jobserver. It has ``--jobs`` tokens, or ``JOBS`` where that is set, or
+else one per processor, and under a make without either it is the jobserver of that make
+(``make -j8 mutants``). A row holds one token while it runs, and its builds and simulations take
+more as they come free, so that the last rows build with every core.
+
+Mutant runs build without coverage (``COVERAGE=0``) and compile the top-level testbench's C++
+without optimization (``TB_CXX_OPT=-O0``), which takes about a third of the optimized compile,
+while the short tests of a row run about seven times slower. A row's result is read from the
+verdict lines of ``dv/run_tests.sh``. A ``FAIL`` line that reports no build, or a failing unit
+configuration whose build left no executable model, makes the row ``no build``, and one that
+reports the script's own time-out makes it ``timed out``. Any other ``FAIL`` line, or a ``KNOWN``
+line, is a kill, because the baseline run of the same tests passed. A test stopped by the
+testbench watchdog has failed, and that is a kill. The line printed for a killed top-level row
+names the tests that failed, with their run times.
 
 .. list-table::
    :header-rows: 1

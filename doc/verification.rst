@@ -93,7 +93,10 @@ Running
 ``make test`` runs ``dv/run_tests.sh``. It builds each configuration once in ``build/tb/<config>``
 (Verilator with ``--timing --assert``, ``--x-initial unique --x-assign unique``), runs every line of
 ``dv/tests/list.txt`` (test, seed, configuration) with ``+verilator+rand+reset+2`` and the seed,
-then runs every ``dv/unit/*/run.sh``. It prints one line per test and ends with
+and runs every configuration of every ``dv/unit/*/run.sh``. Each build and run is a target of a
+makefile that the script writes in ``build/tb/jobs.mk``, so one make jobserver shares the cores
+among the simulations and the C++ compiles. The two top-level builds start first, and the runs
+of the full configuration are taken before those of the small one when both can start. It prints one line per test and ends with
 ``N passed, N failed``. A run without its PASSED line, a crash, a time-out or a failed build counts
 as a failure. A test named in ``dv/tests/known_issues.txt`` is still run and is reported on a line
 of its own without being counted as failed.
