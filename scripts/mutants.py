@@ -494,6 +494,7 @@ def run(args):
 
     def with_token(tree, test):
         token = tokens.acquire()
+        (tree / "started").touch()
         try:
             return run_test(tree, test, args.timeout, tokens.makeflags)
         finally:
@@ -513,8 +514,8 @@ def run(args):
     lock = threading.Lock()
 
     def one(row):
-        start = time.monotonic()
         status_note = ""
+        took = 0
         tree = WORK / row["id"]
         copy_tree(tree)
         path = tree / row["file"]
@@ -531,6 +532,7 @@ def run(args):
             lines[number - 1] = text[:len(text) - len(text.lstrip())] + row["new"] + "\n"
             path.write_text("".join(lines))
             result = with_token(tree, row["test"])
+            took = time.time() - (tree / "started").stat().st_mtime
             status = {"pass": "survived", "fail": "killed"}.get(result, result)
             if status == "killed" and row["test"].startswith(TOP_TESTS):
                 status_note = " by " + ", ".join(
@@ -554,8 +556,8 @@ def run(args):
         with lock:
             row["status"] = status
             print("%s %s %s:%s %s (%d s)%s" % (row["id"], status, row["file"], row["line"],
-                                              row["operator"], time.monotonic() - start,
-                                              status_note), flush=True)
+                                              row["operator"], took, status_note),
+                  flush=True)
             write_table(args.table, rows)
         if status in ("killed", "equivalent", "no build", "line gone"):
             shutil.rmtree(tree, ignore_errors=True)
