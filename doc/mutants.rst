@@ -187,19 +187,31 @@ A build error is never a kill, and neither is a time-out. ``run`` exits non-zero
 proved equivalent with eqy. At most two rows may be waived, each with a note that starts with
 ``waived:`` and gives the reason.
 
+The times below are those of one run of ``.ci/run`` with ``JOBS=8`` on a shared 8-core machine
+whose load average stayed at about 30 from other work, beside ``make test`` in the same make. They
+are wall-clock times from the start of a row to its verdict, and they show the load more than the
+rows. Rows that waited for a job token (``M15``, ``M21`` and ``M24`` to ``M27``) took 20 to 28
+minutes and are left out. An earlier run on a less loaded machine, with two jobs for each row,
+took about 3 minutes for a top-level row. The script now times a row from the moment it gets its
+token.
+
 .. list-table::
    :header-rows: 1
 
    * - Rows
-     - Time per row, two jobs each, on a shared 8-core machine
-   * - ``awl_data``, ``awl_cfg``
-     - about 45 s
-   * - ``awl_mshr``
-     - about 3 min
-   * - ``awl_tagpipe``
-     - about 4 min
-   * - top-level rows
-     - about 3 min, most of it the small top-level build
+     - Time per row
+   * - ``awl_cfg`` (``small``)
+     - 33 s to 6 min
+   * - ``awl_data`` (``small``), ``awl_mshr`` (``formal``)
+     - 1 to 8 min
+   * - ``awl_tagpipe`` (``formal_size``, ``wide``)
+     - 2 to 8 min
+   * - ``M05`` and ``M08`` (whole testbench, proof reused)
+     - 10 and 5 min
+   * - ``M23`` (seven top-level tests, proof reused)
+     - 20 min
+   * - other top-level rows
+     - about 4.5 min, nearly all of it the small top-level build
 
 Equivalent mutants
 ==================

@@ -101,6 +101,25 @@ of the full configuration are taken before those of the small one when both can 
 as a failure. A test named in ``dv/tests/known_issues.txt`` is still run and is reported on a line
 of its own without being counted as failed.
 
+Run time
+========
+
+The aims are 10 minutes for ``make test`` on 8 cores and 30 minutes for the whole CI run with
+the formal proofs, and a 2-core machine must finish the CI run within 90 minutes. A top-level
+run line reports its run time in seconds.
+
+- Before the shared jobserver, ``make test`` with coverage took 24 minutes and ``.ci/run`` 42
+  minutes (181 CPU minutes) on a shared 8-core machine.
+- With the current scripts, ``.ci/run`` with ``JOBS=8`` was run once on a clean clone on a
+  shared 8-core machine whose load average stayed between 24 and 41 from other work, so the run
+  got far less than 8 cores. Lint and elaboration passed, and ``make mutants`` ended after 38
+  minutes with 27 rows killed and 3 proved equivalent. ``make test`` shared the cores with the
+  mutants, and after 60 minutes its two coverage builds were still compiling (the full one
+  at 32 of 64 C++ files, the small one at 37 of 53), so the run was stopped. The
+  23 unit testbench configurations that had finished passed (70 verdict lines). No time of
+  ``make test`` has been measured with these scripts.
+- No run with ``JOBS=2`` has been made.
+
 Tests
 =====
 
