@@ -3,7 +3,7 @@ awl_ingress unit note
 =======================
 
 The ingress unit holds every request from its acceptance until the tag pipeline has finished with
-it, and issues at most one operation per cycle into P0. It is built from five modules:
+it, and issues at most one operation per cycle into P0. It is built from six modules:
 
 .. list-table::
    :header-rows: 1
@@ -11,13 +11,15 @@ it, and issues at most one operation per cycle into P0. It is built from five mo
    * - Module
      - Contents
    * - ``awl_ingress``
-     - port decode, misroute check, pipeline shadow, age order, answers, credits, reservations
+     - port decode, misroute check, pipeline shadow, age order, answers, credits
    * - ``awl_ingress_entry``
      - one header entry: its operation, its state from accept to free, and its eligibility
    * - ``awl_ingress_order``
      - line and set match between request entries, and the hold behind older returned entries
    * - ``awl_ingress_pick``
      - class priority, weighted round robin and the order within a class
+   * - ``awl_ingress_resv``
+     - reserved counts of the tracker and write-back pools, and the rank of the issued entry
    * - ``awl_ingress_wdata``
      - line data buffer of one write class, filled in request order
 
@@ -209,9 +211,29 @@ Events are recorded from the cycle of issue until the return, and an event in th
 counts too, so an entry whose event came while its operation was in the pipeline wakes at once.
 Every sleeper of a reason wakes on one event, and those that again find no resource sleep again.
 
-``o_resv_trk_*`` names the oldest entry that has been returned with ``RET_TRK_FULL`` and has not
-yet committed, and ``o_resv_wb_*`` the same for ``RET_WB_FULL``. A reservation is held until its
-entry commits, whatever that entry's later returns.
+Reservations
+------------
+
+Each entry keeps a tracker and a write-back reservation bit. A return with ``RET_TRK_FULL``
+(``RET_WB_FULL``) sets the bit, and the commit of the entry clears it, so an entry in FREE never
+holds one. ``awl_ingress_resv`` keeps the number of holders of each pool in a register that
+counts up on a return that sets a bit and down on a commit that clears one. It drives the two
+counts on ``o_resv_trk_count`` and ``o_resv_wb_count``.
+
+With each issue it sends ``o_issue_resv``: the two bits of the issued entry and, for each pool, the
+number of holders that are older than it in the age matrix. The rank is counted from the issue
+register in the issue cycle, one AND and one population count over all entries, so it costs the
+pick nothing.
+
+Two wake rules come with the reservations:
+
+- a return that sets a bit puts the entry back to READY at once, like ``RET_REPLAY``. The pool
+  may have had free members that were all kept for holders, and then no event need follow;
+- a commit that clears a bit without taking a member of that pool (``trk_alloc`` or ``wb_alloc``
+  low) counts as an event of that pool for every sleeper, because a younger holder may have been
+  refused for that reservation alone.
+
+``RESV_CNT_W`` is seven bits, enough for every entry of all five classes at the largest credits.
 
 Answers and errors
 ==================
@@ -294,10 +316,12 @@ Assertions
        response and both completions stay stable until taken;
        maintenance and internal operations stay valid and stable until taken; a commit names an
        entry in PIPE; a slot release names a committed write that waits for one; write data only
-       for entries in DATA; the issue register and the entry in PICK agree; a reservation never
-       names a free entry; no credit before initialization has ended
+       for entries in DATA; the issue register and the entry in PICK agree; no credit before
+       initialization has ended
    * - ``awl_ingress_entry``
      - starvation bound
+   * - ``awl_ingress_resv``
+     - no free entry holds a reservation; each reserved count equals the number of its holders
    * - ``awl_ingress_order``
      - at most one entry accepted per port and cycle
    * - ``awl_ingress_pick``

@@ -690,10 +690,31 @@ entry. A read miss waits for the B of the entry its search found (``trk_wait_wb`
 entry was not taken again after the search, by that window or by the read's own victim, since a
 re-taken entry has already had its B.
 
-When ``o_resv_trk_valid`` (``o_resv_wb_valid``) is high, the last free tracker (write-back entry)
-is kept for the operation of entry ``(cls, slot)``: any other operation takes one only if at least
-two are free. Ingress raises the reservation for the oldest entry returned with ``RET_TRK_FULL``
-(``RET_WB_FULL``) and drops it when that entry commits.
+Every request that is returned for want of a tracker (``RET_TRK_FULL``) holds a tracker
+reservation from that return until it commits, whatever its later returns, and the same holds for
+write-back entries (``RET_WB_FULL``). A request can hold both. Free members of a pool are kept for
+its holders in age order:
+
+- a holder takes a member only when more are free than there are older holders of that pool;
+- a request that holds no reservation takes one only when more are free than there are holders.
+
+The number of holders can exceed the number of free members. Ingress sends the count of holders of
+each pool (``o_resv_trk_count``, ``o_resv_wb_count``), and with every issue whether the operation
+holds each reservation and how many older holders there are (``o_issue_resv``, ``resv_hold_t``).
+The tag pipeline applies the rule in P3 with these counts, as described in the tag pipeline notes
+(section "Reservation"), so a member may be refused for one cycle after it was freed.
+
+A return that gives a request its reservation wakes it at once, because the pool it was refused
+may still have free members. A holder that commits without taking a member of its pool wakes the
+sleepers of that pool, because a younger holder may have been refused for that reservation alone.
+Otherwise a holder that is refused sleeps as before.
+
+This cannot deadlock. The oldest holder of a pool needs one free member, so it is refused only
+while every member is in use, and the next free event wakes it. A younger holder is refused only
+while members are in use or the free ones are kept for older holders. Every older holder commits in
+time, because what it may wait for otherwise (a tracker close, a freed write-back entry, an older
+request of its line or set) needs no new member of the pool. Its commit either takes a member,
+whose release is a free event, or wakes the sleepers of the pool directly.
 
 Issue rules (``awl_ingress``)
 -----------------------------

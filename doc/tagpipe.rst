@@ -132,8 +132,24 @@ Reservation
 -----------
 
 The lowest free tracker and write-back entry are taken from ``i_trk_free`` and ``i_wb_free`` less
-the one that P4 takes. A reservation held by another entry makes the operation need two free. Bank
-slots are counted per data bank from ``i_bank_q_free`` less the commands of the P4 commit to the
+the one that P4 takes. Whether the operation may take it follows the reservation rule of the slice
+interface document, with counts that are registered one cycle ahead so that P3 holds no population
+count:
+
+- ``avail`` is the number of free members in the cycle before P3, less one when the operation
+  then in P4 took a member;
+- ``need`` is the number of older holders (``i_issue_resv.trk_rank``) when the operation holds a
+  reservation of the pool, and ``i_resv_trk_count`` of the P3 cycle otherwise, plus one when the
+  operation in P4 takes a member;
+- the member may be taken when one is free after the P4 take and ``avail > need``.
+
+The write-back pool is checked the same way. A holder in P4 that takes its member is counted both
+in ``need`` and as a take for that one cycle, and a member freed in the cycle before P3 is not
+counted. Both only delay the operation. The reservation bits and ranks travel with the operation
+from P0 to P3. They cannot change meanwhile, because a reservation is taken and dropped only by a
+commit of its own entry.
+
+Bank slots are counted per data bank from ``i_bank_q_free`` less the commands of the P4 commit to the
 same bank. These commands take a slot each: ``bank_rd_wb``, ``bank_rd_rsp``, ``bank_wr_full``,
 ``bank_wr_part`` and ``wb_fwd``. An operation needs at most two.
 

@@ -84,14 +84,11 @@ module awl_ingress
     input  commit_t                                     i_commit,
 
     // RESERVATIONS AND WAKE EVENTS
-    output logic              o_resv_trk_valid,
-    output cls_e              o_resv_trk_cls,
-    output logic [SLOT_W-1:0] o_resv_trk_slot,
-    output logic              o_resv_wb_valid,
-    output cls_e              o_resv_wb_cls,
-    output logic [SLOT_W-1:0] o_resv_wb_slot,
-    input  logic              i_evt_trk_close,
-    input  logic              i_evt_wb_free,
+    output logic       [RESV_CNT_W-1:0] o_resv_trk_count,
+    output logic       [RESV_CNT_W-1:0] o_resv_wb_count,
+    output resv_hold_t                  o_issue_resv,
+    input  logic                        i_evt_trk_close,
+    input  logic                        i_evt_wb_free,
 
     // DATA SLOTS
     input  cls_e                  i_slot_rd_cls,
@@ -211,8 +208,8 @@ module awl_ingress
   logic [ENTRIES-1:0] woken_vec;
   logic [ENTRIES-1:0] urgent_vec;
   logic [ENTRIES-1:0] bank_idle;
-  logic [ENTRIES-1:0] want_trk_vec;
-  logic [ENTRIES-1:0] want_wb_vec;
+  logic [ENTRIES-1:0] resv_trk_vec;
+  logic [ENTRIES-1:0] resv_wb_vec;
   logic [ENTRIES-1:0] line_wait_vec;
   logic [ENTRIES-1:0] set_wait_vec;
   logic [ENTRIES-1:0] may_alloc_vec;
@@ -242,6 +239,8 @@ module awl_ingress
   logic [ENTRIES-1:0] ans_load;
   logic [ENTRIES-1:0] ans_ack;
   logic [ENTRIES-1:0] log_load;
+  logic trk_unheld;  // a holder committed without a tracker
+  logic wb_unheld;
 
   // PICK RESULT
   logic pick_valid;
@@ -687,8 +686,8 @@ module awl_ingress
         .i_commit_release (commit_release),
         .i_wake_trk       (commit_wake_trk),
         .i_wake_wb        (commit_wake_wb),
-        .i_evt_trk_close  (i_evt_trk_close),
-        .i_evt_wb_free    (i_evt_wb_free),
+        .i_evt_trk_close  (i_evt_trk_close || trk_unheld),
+        .i_evt_wb_free    (i_evt_wb_free || wb_unheld),
         .i_release        (release_vec[i]),
         .i_ans_load       (ans_load[i]),
         .i_ans_ack        (ans_ack[i]),
@@ -703,8 +702,8 @@ module awl_ingress
         .o_tail           (tail_vec[i]),
         .o_woken          (woken_vec[i]),
         .o_urgent         (urgent_vec[i]),
-        .o_want_trk       (want_trk_vec[i]),
-        .o_want_wb        (want_wb_vec[i]),
+        .o_resv_trk       (resv_trk_vec[i]),
+        .o_resv_wb        (resv_wb_vec[i]),
         .o_line_wait      (line_wait_vec[i]),
         .o_set_wait       (set_wait_vec[i]),
         .o_may_alloc      (may_alloc_vec[i]),
@@ -901,53 +900,28 @@ module awl_ingress
   assign o_crd_st = crd_r[2];
 
   // RESERVATIONS
-  logic               resv_trk_valid_r;
-  logic [ENTRY_W-1:0] resv_trk_idx_r;
-  logic               resv_wb_valid_r;
-  logic [ENTRY_W-1:0] resv_wb_idx_r;
-  logic [ENTRIES-1:0] trk_oldest;
-  logic [ENTRIES-1:0] wb_oldest;
-  logic [ENTRIES-1:0] trk_waiting;
-  logic [ENTRIES-1:0] wb_waiting;
-
-  // An entry that commits in this cycle no longer needs a reservation.
-  assign trk_waiting = want_trk_vec & ~commit_done;
-  assign wb_waiting  = want_wb_vec & ~commit_done;
-
-  for (genvar i = 0; i < ENTRIES; i++) begin : g_resv
-    assign trk_oldest[i] = trk_waiting[i] && ((older[i] & trk_waiting) == '0);
-    assign wb_oldest[i]  = wb_waiting[i] && ((older[i] & wb_waiting) == '0);
-  end
-
-  // A reservation stays with its entry until that entry commits, whatever its later returns.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      resv_trk_valid_r <= 1'b0;
-      resv_trk_idx_r <= '0;
-      resv_wb_valid_r <= 1'b0;
-      resv_wb_idx_r <= '0;
-    end else begin
-      if (!resv_trk_valid_r) begin
-        resv_trk_valid_r <= (trk_waiting != '0);
-        resv_trk_idx_r   <= index_of(trk_oldest);
-      end else if (commit_done[resv_trk_idx_r]) begin
-        resv_trk_valid_r <= 1'b0;
-      end
-      if (!resv_wb_valid_r) begin
-        resv_wb_valid_r <= (wb_waiting != '0);
-        resv_wb_idx_r   <= index_of(wb_oldest);
-      end else if (commit_done[resv_wb_idx_r]) begin
-        resv_wb_valid_r <= 1'b0;
-      end
-    end
-  end
-
-  assign o_resv_trk_valid = resv_trk_valid_r;
-  assign o_resv_trk_cls = entry_op[resv_trk_idx_r].cls;
-  assign o_resv_trk_slot = entry_op[resv_trk_idx_r].slot;
-  assign o_resv_wb_valid = resv_wb_valid_r;
-  assign o_resv_wb_cls = entry_op[resv_wb_idx_r].cls;
-  assign o_resv_wb_slot = entry_op[resv_wb_idx_r].slot;
+  awl_ingress_resv #(
+      .ENTRIES(ENTRIES),
+      .ENTRY_W(ENTRY_W)
+  ) u_resv (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_hold_trk       (resv_trk_vec),
+      .i_hold_wb        (resv_wb_vec),
+      .i_free           (free_vec),
+      .i_older          (older),
+      .i_commit_ret     (commit_ret),
+      .i_commit_done    (commit_done),
+      .i_commit_reason  (i_commit.reason),
+      .i_commit_trk_take(i_commit.trk_alloc),
+      .i_commit_wb_take (i_commit.wb_alloc),
+      .i_issue_idx      (issue_idx_r),
+      .o_resv_trk_count (o_resv_trk_count),
+      .o_resv_wb_count  (o_resv_wb_count),
+      .o_issue_resv     (o_issue_resv),
+      .o_trk_unheld     (trk_unheld),
+      .o_wb_unheld      (wb_unheld)
+  );
 
   // UNUSED INPUTS
   // The byte offset of a request address and most commit fields have no use here.
@@ -1089,18 +1063,6 @@ module awl_ingress
   endproperty
   assert property (p_issue_entry)
   else $error("awl_ingress: issue register names the wrong entry");
-
-  property p_resv_trk_live;
-    @(posedge i_clk) disable iff (!i_rst_n) o_resv_trk_valid |-> !free_vec[resv_trk_idx_r];
-  endproperty
-  assert property (p_resv_trk_live)
-  else $error("awl_ingress: tracker reservation held for a free entry");
-
-  property p_resv_wb_live;
-    @(posedge i_clk) disable iff (!i_rst_n) o_resv_wb_valid |-> !free_vec[resv_wb_idx_r];
-  endproperty
-  assert property (p_resv_wb_live)
-  else $error("awl_ingress: write-back reservation held for a free entry");
 
   property p_no_credit_before_run;
     @(posedge i_clk) disable iff (!i_rst_n) (crd_r != '0) |-> $past(

@@ -67,8 +67,8 @@ module awl_ingress_entry
     output logic     o_tail,
     output logic     o_woken,
     output logic     o_urgent,
-    output logic     o_want_trk,
-    output logic     o_want_wb,
+    output logic     o_resv_trk,
+    output logic     o_resv_wb,
     output logic     o_line_wait,
     output logic     o_set_wait,
     output logic     o_may_alloc,
@@ -113,10 +113,10 @@ module awl_ingress_entry
   logic                           seen_trk_nxt;
   logic                           seen_wb_r;
   logic                           seen_wb_nxt;
-  logic                           want_trk_r;
-  logic                           want_trk_nxt;
-  logic                           want_wb_r;
-  logic                           want_wb_nxt;
+  logic                           resv_trk_r;
+  logic                           resv_trk_nxt;
+  logic                           resv_wb_r;
+  logic                           resv_wb_nxt;
   logic                           line_wait_r;  // returned for its line, not yet reissued
   logic                           line_wait_nxt;
   logic                           set_wait_r;  // returned for a full set, not yet reissued
@@ -165,8 +165,8 @@ module awl_ingress_entry
     wake_wb_nxt = wake_wb_r;
     seen_trk_nxt = seen_trk_r || i_evt_trk_close;
     seen_wb_nxt = seen_wb_r || i_evt_wb_free;
-    want_trk_nxt = want_trk_r;
-    want_wb_nxt = want_wb_r;
+    resv_trk_nxt = resv_trk_r;
+    resv_wb_nxt = resv_wb_r;
     line_wait_nxt = line_wait_r;
     set_wait_nxt = set_wait_r;
     tail_nxt = tail_r && !i_tail_taken;
@@ -190,8 +190,8 @@ module awl_ingress_entry
           err_nxt = i_acc_err;
           wake_trk_nxt = 1'b0;
           wake_wb_nxt = 1'b0;
-          want_trk_nxt = 1'b0;
-          want_wb_nxt = 1'b0;
+          resv_trk_nxt = 1'b0;
+          resv_wb_nxt = 1'b0;
           line_wait_nxt = 1'b0;
           set_wait_nxt = 1'b0;
           tail_nxt = ORDERED && !i_acc_err;
@@ -239,25 +239,28 @@ module awl_ingress_entry
         end
       end
 
-      // An event seen since issue wakes the entry as soon as it is returned.
+      // An event seen since issue wakes the entry as soon as it is returned. So does the return
+      // that gives it a reservation, because that return may have found free members that were
+      // all reserved, and no event need follow.
       E_PIPE: begin
         if (i_commit_ret) begin
           retried_nxt   = 1'b1;
           wake_trk_nxt  = i_wake_trk;
           wake_wb_nxt   = i_wake_wb;
-          want_trk_nxt  = want_trk_r || (i_commit_reason == RET_TRK_FULL);
-          want_wb_nxt   = want_wb_r || (i_commit_reason == RET_WB_FULL);
+          resv_trk_nxt  = resv_trk_r || (i_commit_reason == RET_TRK_FULL);
+          resv_wb_nxt   = resv_wb_r || (i_commit_reason == RET_WB_FULL);
           line_wait_nxt = REQUEST && (i_commit_reason == RET_LINE_BUSY);
           set_wait_nxt  = REQUEST && (i_commit_reason == RET_SET_FULL);
           if ((!i_wake_trk && !i_wake_wb) || (i_wake_trk && seen_trk_nxt) ||
-              (i_wake_wb && seen_wb_nxt)) begin
+              (i_wake_wb && seen_wb_nxt) || (resv_trk_nxt && !resv_trk_r) ||
+              (resv_wb_nxt && !resv_wb_r)) begin
             state_nxt = E_READY;
           end else begin
             state_nxt = E_SLEEP;
           end
         end else if (i_commit_done) begin
-          want_trk_nxt = 1'b0;
-          want_wb_nxt  = 1'b0;
+          resv_trk_nxt = 1'b0;
+          resv_wb_nxt  = 1'b0;
           if (WRITE) begin
             state_nxt = E_FIN;
             status_nxt = i_commit_status;
@@ -299,8 +302,8 @@ module awl_ingress_entry
       wake_wb_r <= 1'b0;
       seen_trk_r <= 1'b0;
       seen_wb_r <= 1'b0;
-      want_trk_r <= 1'b0;
-      want_wb_r <= 1'b0;
+      resv_trk_r <= 1'b0;
+      resv_wb_r <= 1'b0;
       line_wait_r <= 1'b0;
       set_wait_r <= 1'b0;
       tail_r <= 1'b0;
@@ -321,8 +324,8 @@ module awl_ingress_entry
       wake_wb_r <= wake_wb_nxt;
       seen_trk_r <= seen_trk_nxt;
       seen_wb_r <= seen_wb_nxt;
-      want_trk_r <= want_trk_nxt;
-      want_wb_r <= want_wb_nxt;
+      resv_trk_r <= resv_trk_nxt;
+      resv_wb_r <= resv_wb_nxt;
       line_wait_r <= line_wait_nxt;
       set_wait_r <= set_wait_nxt;
       tail_r <= tail_nxt;
@@ -359,8 +362,8 @@ module awl_ingress_entry
   assign o_tail = tail_r;
   assign o_woken = retried_r;
   assign o_urgent = wait_r[WAIT_W-1];
-  assign o_want_trk = want_trk_r;
-  assign o_want_wb = want_wb_r;
+  assign o_resv_trk = resv_trk_r;
+  assign o_resv_wb = resv_wb_r;
   assign o_line_wait = line_wait_r;
   assign o_set_wait = set_wait_r;
 

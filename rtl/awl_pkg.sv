@@ -51,6 +51,7 @@ package awl_pkg;
   localparam int MT_DEPTH = 4;  // maintenance header entries
   localparam int IN_DEPTH = 4;  // internal header entries
   localparam int WEIGHT_W = 4;
+  localparam int RESV_CNT_W = SLOT_W + 3;  // reservations of one pool, at most every header entry
 
   // AXI
   localparam int AXI_ID_W = 4;
@@ -127,6 +128,14 @@ package awl_pkg;
   } wb_kind_e;
 
   // PARTITION TABLE ENTRY
+  // Reservations of an issued operation: held or not, and the number of older holders
+  typedef struct packed {
+    logic                  trk;
+    logic                  wb;
+    logic [RESV_CNT_W-1:0] trk_rank;
+    logic [RESV_CNT_W-1:0] wb_rank;
+  } resv_hold_t;
+
   typedef struct packed {
     logic [MAX_WAYS-1:0] way_mask;
     logic [OCC_W-1:0]    min_lines;

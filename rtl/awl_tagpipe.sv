@@ -12,6 +12,7 @@ module awl_tagpipe
     output logic                                           o_init_done,
     input  logic                                           i_issue_valid,
     input  pipe_op_t                                       i_issue_op,
+    input  resv_hold_t                                     i_issue_resv,
     output logic        [ TAG_BANKS-1:0]                   o_tag_bank_busy,
     output logic        [ TAG_BANKS-1:0]                   o_tag_bank_stall,
     output logic        [     PID_W-1:0]                   o_part_pid,
@@ -40,12 +41,8 @@ module awl_tagpipe
     input  logic        [  TRACKERS-1:0]                   i_trk_free,
     input  logic        [  TRACKERS-1:0]                   i_trk_sealed,
     input  logic        [WB_ENTRIES-1:0]                   i_wb_free,
-    input  logic                                           i_resv_trk_valid,
-    input  cls_e                                           i_resv_trk_cls,
-    input  logic        [    SLOT_W-1:0]                   i_resv_trk_slot,
-    input  logic                                           i_resv_wb_valid,
-    input  cls_e                                           i_resv_wb_cls,
-    input  logic        [    SLOT_W-1:0]                   i_resv_wb_slot,
+    input  logic        [RESV_CNT_W-1:0]                   i_resv_trk_count,
+    input  logic        [RESV_CNT_W-1:0]                   i_resv_wb_count,
     input  logic        [DATA_BANKS-1:0][BANK_Q_CNT_W-1:0] i_bank_q_free,
     input  logic        [    LINE_W-1:0]                   i_maint_lo,
     input  logic        [    LINE_W-1:0]                   i_maint_hi,
@@ -105,13 +102,14 @@ module awl_tagpipe
   assign o_part_pid = i_issue_op.pid;
 
   // P1
-  logic                       p1_valid_r;
-  pipe_op_t                   p1_op_r;
-  logic      [ SET_IDX_W-1:0] p1_set_r;
-  logic      [TAG_BANK_W-1:0] p1_bank_r;
-  logic      [      WAYS-1:0] p1_way_mask_r;
-  enf_mode_e                  p1_mode_r;
-  logic                       p1_no_alloc_r;
+  logic                        p1_valid_r;
+  pipe_op_t                    p1_op_r;
+  logic       [ SET_IDX_W-1:0] p1_set_r;
+  logic       [TAG_BANK_W-1:0] p1_bank_r;
+  logic       [      WAYS-1:0] p1_way_mask_r;
+  enf_mode_e                   p1_mode_r;
+  logic                        p1_no_alloc_r;
+  resv_hold_t                  p1_resv_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -128,6 +126,7 @@ module awl_tagpipe
     p1_way_mask_r <= i_part_entry.way_mask[WAYS-1:0];
     p1_mode_r <= i_part_entry.mode;
     p1_no_alloc_r <= i_part_entry.no_alloc;
+    p1_resv_r <= i_issue_resv;
   end
 
   assign o_lk_valid = p1_valid_r;
@@ -198,16 +197,17 @@ module awl_tagpipe
   end
 
   // P2
-  logic                       p2_valid_r;
-  pipe_op_t                   p2_op_r;
-  logic      [ SET_IDX_W-1:0] p2_set_r;
-  logic      [TAG_BANK_W-1:0] p2_bank_r;
-  logic      [      WAYS-1:0] p2_way_mask_r;
-  enf_mode_e                  p2_mode_r;
-  logic                       p2_no_alloc_r;
-  logic                       p2_byp_hit_r;
-  logic      [     ROW_W-1:0] p2_byp_row_r;
-  logic      [     ROW_W-1:0] p2_row;
+  logic                        p2_valid_r;
+  pipe_op_t                    p2_op_r;
+  logic       [ SET_IDX_W-1:0] p2_set_r;
+  logic       [TAG_BANK_W-1:0] p2_bank_r;
+  logic       [      WAYS-1:0] p2_way_mask_r;
+  enf_mode_e                   p2_mode_r;
+  logic                        p2_no_alloc_r;
+  resv_hold_t                  p2_resv_r;
+  logic                        p2_byp_hit_r;
+  logic       [     ROW_W-1:0] p2_byp_row_r;
+  logic       [     ROW_W-1:0] p2_row;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -224,6 +224,7 @@ module awl_tagpipe
     p2_way_mask_r <= p1_way_mask_r;
     p2_mode_r     <= p1_mode_r;
     p2_no_alloc_r <= p1_no_alloc_r;
+    p2_resv_r     <= p1_resv_r;
     p2_byp_hit_r  <= find_hit[p1_bank_r];
     p2_byp_row_r  <= find_row[p1_bank_r];
   end
@@ -263,54 +264,55 @@ module awl_tagpipe
   );
 
   // Entries allocated as write-arounds hold partial lines, so a read miss waits for their B.
-  logic      [WB_ENTRIES-1:0]                              wb_partial_r;
+  logic       [WB_ENTRIES-1:0]                              wb_partial_r;
 
   // P3
-  logic                                                    p3_valid_r;
-  pipe_op_t                                                p3_op_r;
-  logic      [ SET_IDX_W-1:0]                              p3_set_r;
-  logic      [TAG_BANK_W-1:0]                              p3_bank_r;
-  logic      [      WAYS-1:0]                              p3_way_mask_r;
-  enf_mode_e                                               p3_mode_r;
-  logic                                                    p3_no_alloc_r;
-  logic      [     ROW_W-1:0]                              p3_row_r;
-  logic      [      WAYS-1:0]                              p3_match_r;
-  logic      [      WAYS-1:0]                              p3_perr_tag_r;
-  logic      [      WAYS-1:0]                              p3_perr_state_r;
-  logic      [      WAYS-1:0][                   1:0]      p3_tier_r;
-  logic                                                    p3_way_in_range_r;
-  logic                                                    p3_line_in_range_r;
-  logic      [           1:0]                              p3_own_tier_r;
-  logic                                                    p3_tag_parity_r;
-  logic                                                    p3_trk_hit_r;
-  logic      [ TRK_IDX_W-1:0]                              p3_trk_idx_r;
-  logic                                                    p3_trk_mergeable_r;
-  logic                                                    p3_wb_hit_r;
-  logic      [  WB_IDX_W-1:0]                              p3_wb_idx_r;
-  logic                                                    p3_wb_fwd_ok_r;
-  logic                                                    p3_wb_partial_r;
-  logic      [      WAYS-1:0]                              p3_held_r;
-  logic                                                    p3_at_max_r;
-  logic                                                    p3_over_quota_r;
-  logic      [      HIST-1:0]                              p3_eq_r;
-  logic      [      HIST-1:0]                              p2_eq;
+  logic                                                     p3_valid_r;
+  pipe_op_t                                                 p3_op_r;
+  logic       [ SET_IDX_W-1:0]                              p3_set_r;
+  logic       [TAG_BANK_W-1:0]                              p3_bank_r;
+  logic       [      WAYS-1:0]                              p3_way_mask_r;
+  enf_mode_e                                                p3_mode_r;
+  logic                                                     p3_no_alloc_r;
+  resv_hold_t                                               p3_resv_r;
+  logic       [     ROW_W-1:0]                              p3_row_r;
+  logic       [      WAYS-1:0]                              p3_match_r;
+  logic       [      WAYS-1:0]                              p3_perr_tag_r;
+  logic       [      WAYS-1:0]                              p3_perr_state_r;
+  logic       [      WAYS-1:0][                   1:0]      p3_tier_r;
+  logic                                                     p3_way_in_range_r;
+  logic                                                     p3_line_in_range_r;
+  logic       [           1:0]                              p3_own_tier_r;
+  logic                                                     p3_tag_parity_r;
+  logic                                                     p3_trk_hit_r;
+  logic       [ TRK_IDX_W-1:0]                              p3_trk_idx_r;
+  logic                                                     p3_trk_mergeable_r;
+  logic                                                     p3_wb_hit_r;
+  logic       [  WB_IDX_W-1:0]                              p3_wb_idx_r;
+  logic                                                     p3_wb_fwd_ok_r;
+  logic                                                     p3_wb_partial_r;
+  logic       [      WAYS-1:0]                              p3_held_r;
+  logic                                                     p3_at_max_r;
+  logic                                                     p3_over_quota_r;
+  logic       [      HIST-1:0]                              p3_eq_r;
+  logic       [      HIST-1:0]                              p2_eq;
 
   // FORWARDING WINDOW, INDEX 0 IS P4
-  logic      [      HIST-2:0]                              win_valid_r;
-  logic      [      HIST-2:0][         SET_IDX_W-1:0]      win_set_r;
-  logic      [      HIST-1:0][              WAYS-1:0][1:0] win_tier_r;
-  logic      [      HIST-1:0][              WAYS-1:0]      win_perr_tag_r;
-  logic      [      HIST-1:0][              WAYS-1:0]      win_perr_state_r;
-  logic      [      HIST-1:0][              WAYS-1:0]      win_kill_r;
-  logic      [      HIST-1:0]                              win_alloc_r;
-  logic      [      HIST-1:0][         WAY_IDX_W-1:0]      win_alloc_way_r;
-  logic      [      HIST-1:0]                              win_held_r;
-  logic      [      HIST-1:0]                              win_in_range_r;
-  logic      [      HIST-1:0]                              win_trk_take_r;
-  logic      [      HIST-1:0][  $clog2(TRACKERS)-1:0]      win_trk_r;
-  logic      [      HIST-1:0]                              win_wb_take_r;
-  logic      [      HIST-1:0][$clog2(WB_ENTRIES)-1:0]      win_wb_r;
-  logic      [      HIST-1:0][            LINE_W-1:0]      win_wb_line_r;
+  logic       [      HIST-2:0]                              win_valid_r;
+  logic       [      HIST-2:0][         SET_IDX_W-1:0]      win_set_r;
+  logic       [      HIST-1:0][              WAYS-1:0][1:0] win_tier_r;
+  logic       [      HIST-1:0][              WAYS-1:0]      win_perr_tag_r;
+  logic       [      HIST-1:0][              WAYS-1:0]      win_perr_state_r;
+  logic       [      HIST-1:0][              WAYS-1:0]      win_kill_r;
+  logic       [      HIST-1:0]                              win_alloc_r;
+  logic       [      HIST-1:0][         WAY_IDX_W-1:0]      win_alloc_way_r;
+  logic       [      HIST-1:0]                              win_held_r;
+  logic       [      HIST-1:0]                              win_in_range_r;
+  logic       [      HIST-1:0]                              win_trk_take_r;
+  logic       [      HIST-1:0][  $clog2(TRACKERS)-1:0]      win_trk_r;
+  logic       [      HIST-1:0]                              win_wb_take_r;
+  logic       [      HIST-1:0][$clog2(WB_ENTRIES)-1:0]      win_wb_r;
+  logic       [      HIST-1:0][            LINE_W-1:0]      win_wb_line_r;
 
   // Set compares for the window are made a cycle early, against the operations that will be in
   // P4 to P7 when this one reaches P3.
@@ -336,6 +338,7 @@ module awl_tagpipe
     p3_way_mask_r      <= p2_way_mask_r;
     p3_mode_r          <= p2_mode_r;
     p3_no_alloc_r      <= p2_no_alloc_r;
+    p3_resv_r          <= p2_resv_r;
     p3_row_r           <= p2_row;
     p3_match_r         <= key_match;
     p3_perr_tag_r      <= key_perr_tag;
@@ -358,38 +361,60 @@ module awl_tagpipe
   end
 
   // DECISION
-  commit_t                      p4_commit_r;
-  logic    [          1:0]      p4_bank_cmds_r;
-  logic                         inj_block_r;
-  commit_t                      dec_commit;
-  logic    [    ROW_W-1:0]      dec_row;
-  logic                         dec_row_changed;
-  logic    [     WAYS-1:0]      dec_way_changed;
-  logic    [     WAYS-1:0][1:0] dec_tier;
-  logic    [     WAYS-1:0]      dec_perr_tag;
-  logic    [     WAYS-1:0]      dec_perr_state;
-  logic    [     WAYS-1:0]      dec_kill;
-  logic                         dec_alloc;
-  logic    [WAY_IDX_W-1:0]      dec_alloc_way;
-  logic                         dec_alloc_held;
-  logic                         dec_alloc_in_range;
-  logic    [          1:0]      dec_bank_cmds;
-  logic                         dec_par_err;
-  logic    [WAY_IDX_W-1:0]      dec_par_way;
-  logic                         dec_par_lost_dirty;
-  logic                         dec_par_inexact;
-  logic                         dec_inj_done;
-  logic    [     WAYS-1:0]      dec_cand;
-  logic    [    ROW_W-1:0]      dec_fwd_row;
-  logic                         same_data_bank;
-  logic                         resv_trk_other;
-  logic                         resv_wb_other;
+  commit_t                               p4_commit_r;
+  logic    [                   1:0]      p4_bank_cmds_r;
+  logic                                  inj_block_r;
+  commit_t                               dec_commit;
+  logic    [             ROW_W-1:0]      dec_row;
+  logic                                  dec_row_changed;
+  logic    [              WAYS-1:0]      dec_way_changed;
+  logic    [              WAYS-1:0][1:0] dec_tier;
+  logic    [              WAYS-1:0]      dec_perr_tag;
+  logic    [              WAYS-1:0]      dec_perr_state;
+  logic    [              WAYS-1:0]      dec_kill;
+  logic                                  dec_alloc;
+  logic    [         WAY_IDX_W-1:0]      dec_alloc_way;
+  logic                                  dec_alloc_held;
+  logic                                  dec_alloc_in_range;
+  logic    [                   1:0]      dec_bank_cmds;
+  logic                                  dec_par_err;
+  logic    [         WAY_IDX_W-1:0]      dec_par_way;
+  logic                                  dec_par_lost_dirty;
+  logic                                  dec_par_inexact;
+  logic                                  dec_inj_done;
+  logic    [              WAYS-1:0]      dec_cand;
+  logic    [             ROW_W-1:0]      dec_fwd_row;
+  logic                                  same_data_bank;
+  logic                                  pool_trk_ok;
+  logic    [  $clog2(TRACKERS)-1:0]      pool_trk_new;
+  logic                                  pool_wb_ok;
+  logic    [$clog2(WB_ENTRIES)-1:0]      pool_wb_new;
 
   assign same_data_bank = (p4_set_r[DATA_BANK_W-1:0] == p3_set_r[DATA_BANK_W-1:0]);
-  assign resv_trk_other = i_resv_trk_valid &&
-      !((i_resv_trk_cls == p3_op_r.cls) && (i_resv_trk_slot == p3_op_r.slot));
-  assign resv_wb_other = i_resv_wb_valid &&
-      !((i_resv_wb_cls == p3_op_r.cls) && (i_resv_wb_slot == p3_op_r.slot));
+
+  awl_tagpipe_resv #(
+      .TRACKERS  (TRACKERS),
+      .WB_ENTRIES(WB_ENTRIES)
+  ) u_resv (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_trk_free      (i_trk_free),
+      .i_wb_free       (i_wb_free),
+      .i_p4_trk_take   (p4_valid_r && p4_commit_r.trk_alloc),
+      .i_p4_trk        (p4_commit_r.trk[$clog2(TRACKERS)-1:0]),
+      .i_p4_wb_take    (p4_valid_r && p4_commit_r.wb_alloc),
+      .i_p4_wb         (p4_commit_r.wb[$clog2(WB_ENTRIES)-1:0]),
+      .i_resv_trk_count(i_resv_trk_count),
+      .i_resv_wb_count (i_resv_wb_count),
+      .i_hold_trk      (p3_resv_r.trk),
+      .i_hold_wb       (p3_resv_r.wb),
+      .i_trk_rank      (p3_resv_r.trk_rank),
+      .i_wb_rank       (p3_resv_r.wb_rank),
+      .o_trk_ok        (pool_trk_ok),
+      .o_trk_new       (pool_trk_new),
+      .o_wb_ok         (pool_wb_ok),
+      .o_wb_new        (pool_wb_new)
+  );
 
   awl_tagpipe_decide #(
       .WAYS      (WAYS),
@@ -438,16 +463,12 @@ module awl_tagpipe
       .i_win_wb_take   (win_wb_take_r),
       .i_win_wb        (win_wb_r),
       .i_win_wb_line   (win_wb_line_r),
-      .i_p4_trk_take   (p4_valid_r && p4_commit_r.trk_alloc),
-      .i_p4_trk        (p4_commit_r.trk[$clog2(TRACKERS)-1:0]),
-      .i_p4_wb_take    (p4_valid_r && p4_commit_r.wb_alloc),
-      .i_p4_wb         (p4_commit_r.wb[$clog2(WB_ENTRIES)-1:0]),
+      .i_trk_ok        (pool_trk_ok),
+      .i_trk_new       (pool_trk_new),
+      .i_wb_ok         (pool_wb_ok),
+      .i_wb_new        (pool_wb_new),
       .i_p4_bank_cmds  ((p4_valid_r && same_data_bank) ? p4_bank_cmds_r : 2'd0),
-      .i_trk_free      (i_trk_free),
-      .i_wb_free       (i_wb_free),
       .i_bank_free     (i_bank_q_free[p3_set_r[DATA_BANK_W-1:0]]),
-      .i_resv_trk_other(resv_trk_other),
-      .i_resv_wb_other (resv_wb_other),
       .i_inj           (i_inj_parity && !inj_block_r),
       .o_commit        (dec_commit),
       .o_row           (dec_row),

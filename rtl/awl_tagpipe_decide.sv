@@ -57,16 +57,12 @@ module awl_tagpipe_decide
     input logic [HIST-1:0][                LINE_W-1:0]      i_win_wb_line,
 
     // RESOURCES, LESS WHAT P4 TAKES
-    input logic                          i_p4_trk_take,
-    input logic [  $clog2(TRACKERS)-1:0] i_p4_trk,
-    input logic                          i_p4_wb_take,
-    input logic [$clog2(WB_ENTRIES)-1:0] i_p4_wb,
+    input logic                          i_trk_ok,
+    input logic [  $clog2(TRACKERS)-1:0] i_trk_new,
+    input logic                          i_wb_ok,
+    input logic [$clog2(WB_ENTRIES)-1:0] i_wb_new,
     input logic [                   1:0] i_p4_bank_cmds,
-    input logic [          TRACKERS-1:0] i_trk_free,
-    input logic [        WB_ENTRIES-1:0] i_wb_free,
     input logic [      BANK_Q_CNT_W-1:0] i_bank_free,
-    input logic                          i_resv_trk_other,
-    input logic                          i_resv_wb_other,
     input logic                          i_inj,
 
     // DECISION
@@ -223,48 +219,15 @@ module awl_tagpipe_decide
   /* verilator lint_on PINCONNECTEMPTY */
 
   // FREE TRACKER AND WRITE-BACK ENTRY
-  logic [          TRACKERS-1:0] trk_pool;
-  logic [        WB_ENTRIES-1:0] wb_pool;
-  logic                          trk_any;
-  logic                          trk_two;
-  logic [  $clog2(TRACKERS)-1:0] trk_new;
-  logic                          wb_any;
-  logic                          wb_two;
-  logic [$clog2(WB_ENTRIES)-1:0] wb_new;
   logic                          trk_ok;
   logic                          wb_ok;
+  logic [  $clog2(TRACKERS)-1:0] trk_new;
+  logic [$clog2(WB_ENTRIES)-1:0] wb_new;
 
-  always_comb begin
-    trk_pool = i_trk_free;
-    wb_pool  = i_wb_free;
-    if (i_p4_trk_take) begin
-      trk_pool[i_p4_trk] = 1'b0;
-    end
-    if (i_p4_wb_take) begin
-      wb_pool[i_p4_wb] = 1'b0;
-    end
-  end
-
-  awl_tagpipe_first #(
-      .N(TRACKERS)
-  ) u_trk_first (
-      .i_vector(trk_pool),
-      .o_any   (trk_any),
-      .o_two   (trk_two),
-      .o_index (trk_new)
-  );
-
-  awl_tagpipe_first #(
-      .N(WB_ENTRIES)
-  ) u_wb_first (
-      .i_vector(wb_pool),
-      .o_any   (wb_any),
-      .o_two   (wb_two),
-      .o_index (wb_new)
-  );
-
-  assign trk_ok = i_resv_trk_other ? trk_two : trk_any;
-  assign wb_ok  = i_resv_wb_other ? wb_two : wb_any;
+  assign trk_ok  = i_trk_ok;
+  assign wb_ok   = i_wb_ok;
+  assign trk_new = i_trk_new;
+  assign wb_new  = i_wb_new;
 
   // OUTCOME
   logic             is_read;

@@ -148,12 +148,9 @@ module awl_top
   logic        [DATA_BANKS-1:0][BANK_Q_CNT_W-1:0] bank_q_free;
 
   // RESERVATIONS FOR SLEEPERS
-  logic                                           resv_trk_valid;
-  cls_e                                           resv_trk_cls;
-  logic        [    SLOT_W-1:0]                   resv_trk_slot;
-  logic                                           resv_wb_valid;
-  cls_e                                           resv_wb_cls;
-  logic        [    SLOT_W-1:0]                   resv_wb_slot;
+  logic        [RESV_CNT_W-1:0]                   resv_trk_count;
+  logic        [RESV_CNT_W-1:0]                   resv_wb_count;
+  resv_hold_t                                     issue_resv;
 
   // PARTITIONS AND STASH
   logic        [     PID_W-1:0]                   part_pid;
@@ -335,12 +332,9 @@ module awl_top
       .o_issue_valid      (issue_valid),
       .o_issue_op         (issue_op),
       .i_commit           (commit),
-      .o_resv_trk_valid   (resv_trk_valid),
-      .o_resv_trk_cls     (resv_trk_cls),
-      .o_resv_trk_slot    (resv_trk_slot),
-      .o_resv_wb_valid    (resv_wb_valid),
-      .o_resv_wb_cls      (resv_wb_cls),
-      .o_resv_wb_slot     (resv_wb_slot),
+      .o_resv_trk_count   (resv_trk_count),
+      .o_resv_wb_count    (resv_wb_count),
+      .o_issue_resv       (issue_resv),
       .i_evt_trk_close    (evt_trk_close),
       .i_evt_wb_free      (evt_wb_free),
       .i_slot_rd_cls      (slot_rd_cls),
@@ -370,6 +364,7 @@ module awl_top
       .o_init_done       (init_done),
       .i_issue_valid     (issue_valid),
       .i_issue_op        (issue_op),
+      .i_issue_resv      (issue_resv),
       .o_tag_bank_busy   (tag_bank_busy),
       .o_tag_bank_stall  (tag_bank_stall),
       .o_part_pid        (part_pid),
@@ -392,12 +387,8 @@ module awl_top
       .i_trk_free        (trk_free),
       .i_trk_sealed      (trk_sealed),
       .i_wb_free         (wb_free),
-      .i_resv_trk_valid  (resv_trk_valid),
-      .i_resv_trk_cls    (resv_trk_cls),
-      .i_resv_trk_slot   (resv_trk_slot),
-      .i_resv_wb_valid   (resv_wb_valid),
-      .i_resv_wb_cls     (resv_wb_cls),
-      .i_resv_wb_slot    (resv_wb_slot),
+      .i_resv_trk_count  (resv_trk_count),
+      .i_resv_wb_count   (resv_wb_count),
       .i_bank_q_free     (bank_q_free),
       .i_maint_lo        (maint_lo),
       .i_maint_hi        (maint_hi),

@@ -44,12 +44,9 @@ module awl_tagpipe_tb
   logic        [  TRACKERS-1:0]                   i_trk_free;
   logic        [  TRACKERS-1:0]                   i_trk_sealed;
   logic        [WB_ENTRIES-1:0]                   i_wb_free;
-  logic                                           i_resv_trk_valid;
-  cls_e                                           i_resv_trk_cls;
-  logic        [    SLOT_W-1:0]                   i_resv_trk_slot;
-  logic                                           i_resv_wb_valid;
-  cls_e                                           i_resv_wb_cls;
-  logic        [    SLOT_W-1:0]                   i_resv_wb_slot;
+  resv_hold_t                                     i_issue_resv;
+  logic        [RESV_CNT_W-1:0]                   i_resv_trk_count;
+  logic        [RESV_CNT_W-1:0]                   i_resv_wb_count;
   logic        [DATA_BANKS-1:0][BANK_Q_CNT_W-1:0] i_bank_q_free;
   logic        [    LINE_W-1:0]                   i_maint_lo;
   logic        [    LINE_W-1:0]                   i_maint_hi;
@@ -73,6 +70,7 @@ module awl_tagpipe_tb
       .o_init_done       (o_init_done),
       .i_issue_valid     (i_issue_valid),
       .i_issue_op        (i_issue_op),
+      .i_issue_resv      (i_issue_resv),
       .o_tag_bank_busy   (o_tag_bank_busy),
       .o_tag_bank_stall  (o_tag_bank_stall),
       .o_part_pid        (o_part_pid),
@@ -95,12 +93,8 @@ module awl_tagpipe_tb
       .i_trk_free        (i_trk_free),
       .i_trk_sealed      (i_trk_sealed),
       .i_wb_free         (i_wb_free),
-      .i_resv_trk_valid  (i_resv_trk_valid),
-      .i_resv_trk_cls    (i_resv_trk_cls),
-      .i_resv_trk_slot   (i_resv_trk_slot),
-      .i_resv_wb_valid   (i_resv_wb_valid),
-      .i_resv_wb_cls     (i_resv_wb_cls),
-      .i_resv_wb_slot    (i_resv_wb_slot),
+      .i_resv_trk_count  (i_resv_trk_count),
+      .i_resv_wb_count   (i_resv_wb_count),
       .i_bank_q_free     (i_bank_q_free),
       .i_maint_lo        (i_maint_lo),
       .i_maint_hi        (i_maint_hi),
@@ -164,12 +158,11 @@ module awl_tagpipe_tb
     logic [WB_ENTRIES-1:0] wb_free3;
     logic [WB_ENTRIES-1:0] wb_free4;
     int                    bank_free3;
-    logic                  resv_trk_valid;
-    cls_e                  resv_trk_cls;
-    logic [SLOT_W-1:0]     resv_trk_slot;
-    logic                  resv_wb_valid;
-    cls_e                  resv_wb_cls;
-    logic [SLOT_W-1:0]     resv_wb_slot;
+    resv_hold_t            resv;           // as issued
+    logic [TRACKERS-1:0]   trk_free2;
+    logic [WB_ENTRIES-1:0] wb_free2;
+    int                    trk_count3;
+    int                    wb_count3;
   } rec_t;
 
   rec_t stage[5];
@@ -232,13 +225,10 @@ module awl_tagpipe_tb
   logic [PARTS-1:0] flag_above_min;
   logic [PARTS-1:0] flag_at_max;
 
-  // RESERVATIONS HELD BY THE ISSUE EMULATION, DRIVEN FROM THE NEXT CYCLE
-  logic resv_trk_valid_m;
-  cls_e resv_trk_cls_m;
-  logic [SLOT_W-1:0] resv_trk_slot_m;
-  logic resv_wb_valid_m;
-  cls_e resv_wb_cls_m;
-  logic [SLOT_W-1:0] resv_wb_slot_m;
+  // RESERVATIONS HELD BY THE ISSUE EMULATION, BY OPERATION ID, DRIVEN FROM THE NEXT CYCLE
+  // Ids are given in push order, so a lower id is an older request.
+  logic trk_holders[int];
+  logic wb_holders[int];
 
   // ISSUE EMULATION
   typedef struct {
@@ -351,6 +341,10 @@ module awl_tagpipe_tb
     int fix_way;
     int bank_left;
     int trk_pick;
+    int trk_avail;
+    int wb_avail;
+    int trk_need;
+    int wb_need;
     int wb_pick;
     logic trk_ok;
     logic wb_ok;
@@ -433,12 +427,25 @@ module awl_tagpipe_tb
       if (prev[1].wb_alloc) wb_pool[int'(prev[1].wb)] = 1'b0;
       if (prev[1].set[1:0] == c.set[1:0]) bank_left -= bank_cmds(prev[1]);
     end
-    trk_pick = lowest(trk_pool);
-    wb_pick = lowest(wb_pool);
-    trk_ok = popcount(trk_pool) >= ((r.resv_trk_valid && !(r.resv_trk_cls == r.op.cls &&
-                                                           r.resv_trk_slot == r.op.slot)) ? 2 : 1);
-    wb_ok = popcount(wb_pool) >=
-        ((r.resv_wb_valid && !(r.resv_wb_cls == r.op.cls && r.resv_wb_slot == r.op.slot)) ? 2 : 1);
+    trk_pick  = lowest(trk_pool);
+    wb_pick   = lowest(wb_pool);
+    // Free counts are those of the cycle before P3, less the take of the commit then in P4. A
+    // holder needs more than its older holders, any other operation more than every holder, both
+    // counting the take of the commit ahead.
+    trk_avail = popcount(64'(r.trk_free2));
+    wb_avail  = popcount(64'(r.wb_free2));
+    if (prev[2].valid && !prev[2].ret) begin
+      if (prev[2].trk_alloc) trk_avail--;
+      if (prev[2].wb_alloc) wb_avail--;
+    end
+    trk_need = r.resv.trk ? int'(r.resv.trk_rank) : r.trk_count3;
+    wb_need  = r.resv.wb ? int'(r.resv.wb_rank) : r.wb_count3;
+    if (prev[1].valid && !prev[1].ret) begin
+      if (prev[1].trk_alloc) trk_need++;
+      if (prev[1].wb_alloc) wb_need++;
+    end
+    trk_ok = (popcount(trk_pool) >= 1) && (trk_avail > trk_need);
+    wb_ok = (popcount(wb_pool) >= 1) && (wb_avail > wb_need);
 
     reason = RET_NONE;
     replayable = 1'b0;
@@ -951,6 +958,16 @@ module awl_tagpipe_tb
     @(step_done);
   endtask
 
+  function automatic resv_hold_t issue_resv_of(input int id);
+    resv_hold_t resv;
+    resv = '0;
+    resv.trk = trk_holders.exists(id);
+    resv.wb = wb_holders.exists(id);
+    foreach (trk_holders[h]) if (h < id) resv.trk_rank++;
+    foreach (wb_holders[h]) if (h < id) resv.wb_rank++;
+    return resv;
+  endfunction
+
   task automatic step_body();
     int pick;
     pend_t p;
@@ -961,14 +978,7 @@ module awl_tagpipe_tb
     unit_events();
 
     for (int k = 4; k > 0; k--) stage[k] = stage[k-1];
-    stage[0] = '{
-        valid: 1'b0,
-        op: '0,
-        entry: '0,
-        resv_trk_cls: CLS_RD,
-        resv_wb_cls: CLS_RD,
-        default: '0
-    };
+    stage[0] = '{valid: 1'b0, op: '0, entry: '0, default: '0};
 
     // search answer and stash query for P2
     i_lk_trk_hit = search_next.trk_hit;
@@ -979,12 +989,8 @@ module awl_tagpipe_tb
     i_lk_wb_fwd_ok = search_next.wb_fwd_ok;
     i_lk_held_ways = search_next.held;
     i_stash_over_quota = flag_at_max[o_stash_pid];
-    i_resv_trk_valid = resv_trk_valid_m;
-    i_resv_trk_cls = resv_trk_cls_m;
-    i_resv_trk_slot = resv_trk_slot_m;
-    i_resv_wb_valid = resv_wb_valid_m;
-    i_resv_wb_cls = resv_wb_cls_m;
-    i_resv_wb_slot = resv_wb_slot_m;
+    i_resv_trk_count = RESV_CNT_W'(trk_holders.num());
+    i_resv_wb_count = RESV_CNT_W'(wb_holders.num());
     i_part_over_max = flag_over_max;
     i_part_above_min = flag_above_min;
     i_part_at_max = flag_at_max;
@@ -1010,12 +1016,12 @@ module awl_tagpipe_tb
       stage[3].trk_sealed3 = i_trk_sealed;
       stage[3].wb_free3 = i_wb_free;
       stage[3].bank_free3 = bank_free[set_of(stage[3].op.line)%DATA_BANKS];
-      stage[3].resv_trk_valid = i_resv_trk_valid;
-      stage[3].resv_trk_cls = i_resv_trk_cls;
-      stage[3].resv_trk_slot = i_resv_trk_slot;
-      stage[3].resv_wb_valid = i_resv_wb_valid;
-      stage[3].resv_wb_cls = i_resv_wb_cls;
-      stage[3].resv_wb_slot = i_resv_wb_slot;
+      stage[3].trk_count3 = int'(i_resv_trk_count);
+      stage[3].wb_count3 = int'(i_resv_wb_count);
+    end
+    if (stage[2].valid) begin
+      stage[2].trk_free2 = i_trk_free;
+      stage[2].wb_free2  = i_wb_free;
     end
     if (stage[4].valid) begin
       stage[4].trk_free4 = i_trk_free;
@@ -1027,6 +1033,7 @@ module awl_tagpipe_tb
     // issue
     i_issue_valid = 1'b0;
     i_issue_op = '0;
+    i_issue_resv = '0;
     pick = -1;
     from_in = 1'b0;
     if (o_init_done) begin
@@ -1048,11 +1055,13 @@ module awl_tagpipe_tb
       end
       i_issue_valid = 1'b1;
       i_issue_op = p.op;
+      i_issue_resv = issue_resv_of(p.id);
       stage[0].valid = 1'b1;
       stage[0].id = p.id;
       stage[0].op = p.op;
       stage[0].entry = part_table[p.op.pid];
       stage[0].issue_cycle = cycle;
+      stage[0].resv = i_issue_resv;
       if (!issue_cycle_of.exists(p.id)) issue_cycle_of[p.id] = cycle;
       issues++;
     end
@@ -1098,25 +1107,13 @@ module awl_tagpipe_tb
           else pend.push_back('{id: stage[4].id, op: c.op, not_before: cycle + 1});
         end
         if (resv_emulation) begin
-          if (c.reason == RET_TRK_FULL && !resv_trk_valid_m) begin
-            resv_trk_valid_m = 1'b1;
-            resv_trk_cls_m   = c.op.cls;
-            resv_trk_slot_m  = c.op.slot;
-          end
-          if (c.reason == RET_WB_FULL && !resv_wb_valid_m) begin
-            resv_wb_valid_m = 1'b1;
-            resv_wb_cls_m   = c.op.cls;
-            resv_wb_slot_m  = c.op.slot;
-          end
+          if (c.reason == RET_TRK_FULL) trk_holders[stage[4].id] = 1'b1;
+          if (c.reason == RET_WB_FULL) wb_holders[stage[4].id] = 1'b1;
         end
       end else begin
         commits_live++;
-        if (resv_trk_valid_m && resv_trk_cls_m == c.op.cls && resv_trk_slot_m == c.op.slot) begin
-          resv_trk_valid_m = 1'b0;
-        end
-        if (resv_wb_valid_m && resv_wb_cls_m == c.op.cls && resv_wb_slot_m == c.op.slot) begin
-          resv_wb_valid_m = 1'b0;
-        end
+        if (trk_holders.exists(stage[4].id)) trk_holders.delete(stage[4].id);
+        if (wb_holders.exists(stage[4].id)) wb_holders.delete(stage[4].id);
         if (c.op.cls != CLS_IN && c.op.cls != CLS_MT) slot_used[c.op.cls][c.op.slot] = 1'b0;
       end
     end else if (c.valid) begin
@@ -1132,30 +1129,16 @@ module awl_tagpipe_tb
     i_rst_n = 1'b0;
     i_issue_valid = 1'b0;
     i_issue_op = '0;
-    resv_trk_valid_m = 1'b0;
-    resv_trk_cls_m = CLS_RD;
-    resv_trk_slot_m = '0;
-    resv_wb_valid_m = 1'b0;
-    resv_wb_cls_m = CLS_RD;
-    resv_wb_slot_m = '0;
-    i_resv_trk_valid = 1'b0;
-    i_resv_trk_cls = CLS_RD;
-    i_resv_trk_slot = '0;
-    i_resv_wb_valid = 1'b0;
-    i_resv_wb_cls = CLS_RD;
-    i_resv_wb_slot = '0;
+    trk_holders.delete();
+    wb_holders.delete();
+    i_issue_resv = '0;
+    i_resv_trk_count = '0;
+    i_resv_wb_count = '0;
     i_inj_parity = 1'b0;
     pend.delete();
     pend_in.delete();
     for (int k = 0; k < 5; k++) begin
-      stage[k] = '{
-          valid: 1'b0,
-          op: '0,
-          entry: '0,
-          resv_trk_cls: CLS_RD,
-          resv_wb_cls: CLS_RD,
-          default: '0
-      };
+      stage[k] = '{valid: 1'b0, op: '0, entry: '0, default: '0};
     end
     for (int k = 1; k <= 3; k++) prev[k] = '0;
     search_next = '{default: '0};

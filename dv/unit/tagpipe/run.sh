@@ -18,6 +18,7 @@ sources=(
   rtl/awl_tagpipe_pick.sv
   rtl/awl_tagpipe_keys.sv
   rtl/awl_tagpipe_wbuf.sv
+  rtl/awl_tagpipe_resv.sv
   rtl/awl_tagpipe_decide.sv
   rtl/awl_tagpipe.sv
   dv/unit/tagpipe/awl_tagpipe_tb.sv
