@@ -3,7 +3,7 @@ awl_ingress unit note
 =======================
 
 The ingress unit holds every request from its acceptance until the tag pipeline has finished with
-it, and issues at most one operation per cycle into P0. It is built from six modules:
+it, and issues at most one operation per cycle into P0. It is built from these modules:
 
 .. list-table::
    :header-rows: 1
@@ -11,15 +11,25 @@ it, and issues at most one operation per cycle into P0. It is built from six mod
    * - Module
      - Contents
    * - ``awl_ingress``
-     - port decode, misroute check, pipeline shadow, age order, answers, credits
+     - run enable, write data buffers and slot reads, pick result, issue rule checks
+   * - ``awl_ingress_accept``
+     - port decode, misroute check, entry allocation and the same-line predecessor at accept
+   * - ``awl_ingress_entries``
+     - every header entry, the age matrix, the commit and release decode, line and set holds
    * - ``awl_ingress_entry``
      - one header entry: its operation, its state from accept to free, and its eligibility
    * - ``awl_ingress_order``
      - line and set match between request entries, and the hold behind older returned entries
    * - ``awl_ingress_pick``
      - class priority, weighted round robin and the order within a class
+   * - ``awl_ingress_issue``
+     - issue register, shadow of the operations in P1 to P4, data bank room
    * - ``awl_ingress_resv``
      - reserved counts of the tracker and write-back pools, and the rank of the issued entry
+   * - ``awl_ingress_answer``
+     - error response and completion registers, misroute log
+   * - ``awl_ingress_credit``
+     - credits owed and returned per class
    * - ``awl_ingress_wdata``
      - line data buffer of one write class, filled in request order
 
@@ -307,16 +317,24 @@ Assertions
    * - Module
      - Checks
    * - ``awl_ingress``
-     - a request always finds a free entry of its class; owed credits plus entries in use never
-       exceed the class size; no issue to a stalled tag bank; no two operations to one line in P0
-       to P4 (maintenance excepted); no RD, WB or ST issue while an older entry of its line waits
-       after ``RET_LINE_BUSY``; no issue that may allocate while an older entry of its set waits
-       after ``RET_SET_FULL``; the wait flags of the entries equal a separate record of returns
-       and issues, against which the two rules are checked with a direct compare of lines; error
-       response and both completions stay stable until taken;
-       maintenance and internal operations stay valid and stable until taken; a commit names an
-       entry in PIPE; a slot release names a committed write that waits for one; write data only
-       for entries in DATA; the issue register and the entry in PICK agree; no credit before
+     - no RD, WB or ST issue while an older entry of its line waits after ``RET_LINE_BUSY``; no
+       issue that may allocate while an older entry of its set waits after ``RET_SET_FULL``; the
+       wait flags of the entries equal a separate record of returns and issues, against which the
+       two rules are checked with a direct compare of lines; the issue register and the entry in
+       PICK agree
+   * - ``awl_ingress_accept``
+     - a request always finds a free entry of its class; maintenance and internal operations stay
+       valid and stable until taken
+   * - ``awl_ingress_entries``
+     - a commit names an entry in PIPE; a slot release names a committed write that waits for
+       one; write data only for entries in DATA
+   * - ``awl_ingress_issue``
+     - no issue to a stalled tag bank; no two operations to one line in P0 to P4 (maintenance
+       excepted)
+   * - ``awl_ingress_answer``
+     - error response and both completions stay stable until taken
+   * - ``awl_ingress_credit``
+     - owed credits plus entries in use never exceed the class size; no credit before
        initialization has ended
    * - ``awl_ingress_entry``
      - starvation bound
@@ -332,7 +350,8 @@ Assertions
        only for a waiting write
 
 Two cover points show that the rules were exercised: a READY entry that is held
-(``awl_ingress_entry``), and an issue dropped by the hold check alone (``awl_ingress``).
+(``awl_ingress_entry``), and an issue dropped by the hold check alone (``awl_ingress_issue``).
+Two more show a pool with more than one holder (``awl_ingress_resv``).
 
 Verification status
 ===================

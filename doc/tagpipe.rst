@@ -46,7 +46,12 @@ The pipeline never stalls. An operation issued in cycle ``c`` commits in cycle `
    * - ``awl_tagpipe_keys.sv``
      - P2 per-way compare, parity and tier
    * - ``awl_tagpipe_decide.sv``
-     - P3 forwarding, decision and new row
+     - P3 outcome, victim, new row and commit record
+   * - ``awl_tagpipe_fwd.sv``
+     - P3 forwarding of the newest same-set row, held ways and the window checks of the search
+   * - ``awl_tagpipe_resv.sv``
+     - P3 choice of a free tracker and write-back entry, reservation check, free counts
+       registered in P2
    * - ``awl_tagpipe_pick.sv``
      - maximum of the candidate scores, lowest way on a tie, as a balanced tree
    * - ``awl_tagpipe_first.sv``

@@ -10,13 +10,19 @@ rtl/awl_ingress_wdata.sv
 rtl/awl_ingress_pick.sv
 rtl/awl_ingress_entry.sv
 rtl/awl_ingress_order.sv
+rtl/awl_ingress_accept.sv
 rtl/awl_ingress_resv.sv
+rtl/awl_ingress_credit.sv
+rtl/awl_ingress_answer.sv
+rtl/awl_ingress_issue.sv
+rtl/awl_ingress_entries.sv
 rtl/awl_ingress.sv
 rtl/awl_tagpipe_first.sv
 rtl/awl_tagpipe_keys.sv
 rtl/awl_tagpipe_pick.sv
 rtl/awl_tagpipe_wbuf.sv
 rtl/awl_tagpipe_resv.sv
+rtl/awl_tagpipe_fwd.sv
 rtl/awl_tagpipe_decide.sv
 rtl/awl_tagpipe.sv
 rtl/awl_mshr_pick.sv

@@ -117,87 +117,20 @@ module awl_ingress
   localparam int ENTRIES = BASE_IN + IN_DEPTH;
   localparam int REQUESTS = BASE_MT;  // RD, WB and ST entries
   localparam int ENTRY_W = $clog2(ENTRIES);
-  localparam int CREDIT_W = SLOT_W + 1;
-  localparam int STAGES = 4;  // P1 to P4
   localparam int SHADOW = 3;  // P1 to P3, where a pick must not find its line
-  localparam int ROOM_W = BANK_Q_CNT_W + 1;
-  localparam int WAIT_W = 8;
-  localparam int URGENT_AFTER = 1 << (WAIT_W - 1);
-  localparam int STARVE_BOUND = URGENT_AFTER + BASE_IN - 1;
-
 
   // ENTRY NUMBERING
-  function automatic cls_e entry_cls(input int index);
-    if (index < BASE_WB) return CLS_RD;
-    if (index < BASE_ST) return CLS_WB;
-    if (index < BASE_MT) return CLS_ST;
-    if (index < BASE_IN) return CLS_MT;
-    return CLS_IN;
-  endfunction
-
-  function automatic int class_base(input cls_e cls);
-    unique case (cls)
-      CLS_RD:  return BASE_RD;
-      CLS_WB:  return BASE_WB;
-      CLS_ST:  return BASE_ST;
-      CLS_MT:  return BASE_MT;
-      default: return BASE_IN;
-    endcase
-  endfunction
-
-  function automatic logic [ENTRIES-1:0] class_mask(input cls_e cls);
+  function automatic logic [ENTRIES-1:0] range_mask(input int base, input int size);
     logic [ENTRIES-1:0] mask;
-    mask = '0;
-    for (int i = 0; i < ENTRIES; i++) begin
-      if (entry_cls(i) == cls) mask[i] = 1'b1;
-    end
+    for (int i = 0; i < ENTRIES; i++) mask[i] = (i >= base) && (i < base + size);
     return mask;
   endfunction
 
-  function automatic logic [SLOT_W-1:0] entry_slot(input int index);
-    return SLOT_W'(index - class_base(entry_cls(index)));
-  endfunction
-
-  function automatic logic [ENTRY_W-1:0] entry_index(input cls_e cls,
-                                                     input logic [SLOT_W-1:0] slot);
-    return ENTRY_W'(class_base(cls) + int'(slot));
-  endfunction
-
-  function automatic logic [ENTRIES-1:0] lowest(input logic [ENTRIES-1:0] vector);
-    logic [ENTRIES-1:0] first;
-    logic               found;
-    first = '0;
-    found = 1'b0;
-    for (int i = 0; i < ENTRIES; i++) begin
-      if (vector[i] && !found) begin
-        first[i] = 1'b1;
-        found = 1'b1;
-      end
-    end
-    return first;
-  endfunction
-
-  function automatic logic [ENTRY_W-1:0] index_of(input logic [ENTRIES-1:0] one_hot);
-    logic [ENTRY_W-1:0] index;
-    index = '0;
-    for (int i = 0; i < ENTRIES; i++) begin
-      if (one_hot[i]) index |= ENTRY_W'(i);
-    end
-    return index;
-  endfunction
-
-  function automatic logic [CREDIT_W-1:0] count_ones(input logic [ENTRIES-1:0] vector);
-    logic [CREDIT_W-1:0] count;
-    count = '0;
-    for (int i = 0; i < ENTRIES; i++) count += CREDIT_W'(vector[i]);
-    return count;
-  endfunction
-
-  localparam logic [ENTRIES-1:0] MASK_RD = class_mask(CLS_RD);
-  localparam logic [ENTRIES-1:0] MASK_WB = class_mask(CLS_WB);
-  localparam logic [ENTRIES-1:0] MASK_ST = class_mask(CLS_ST);
-  localparam logic [ENTRIES-1:0] MASK_MT = class_mask(CLS_MT);
-  localparam logic [ENTRIES-1:0] MASK_IN = class_mask(CLS_IN);
+  localparam logic [ENTRIES-1:0] MASK_RD = range_mask(BASE_RD, RD_CREDITS);
+  localparam logic [ENTRIES-1:0] MASK_WB = range_mask(BASE_WB, WB_CREDITS);
+  localparam logic [ENTRIES-1:0] MASK_ST = range_mask(BASE_ST, ST_CREDITS);
+  localparam logic [ENTRIES-1:0] MASK_MT = range_mask(BASE_MT, MT_DEPTH);
+  localparam logic [ENTRIES-1:0] MASK_IN = range_mask(BASE_IN, IN_DEPTH);
 
   // ENTRY STATE VECTORS
   logic [ENTRIES-1:0] free_vec;
@@ -212,15 +145,11 @@ module awl_ingress
   logic [ENTRIES-1:0] resv_wb_vec;
   logic [ENTRIES-1:0] line_wait_vec;
   logic [ENTRIES-1:0] set_wait_vec;
-  logic [ENTRIES-1:0] may_alloc_vec;
   logic [ENTRIES-1:0] held_vec;
   logic [ENTRIES-1:0] ans_owed_vec;
   logic [ENTRIES-1:0] log_owed_vec;
-  logic [ENTRIES-1:0] pipe_vec;
   logic [ENTRIES-1:0] pick_state_vec;
-  logic [ENTRIES-1:0] data_wait_vec;
-  logic [ENTRIES-1:0] release_wait_vec;
-  logic [ENTRIES-1:0][ENTRIES-1:0] older;  // [i][j] set when j was accepted before i
+  logic [ENTRIES-1:0][ENTRIES-1:0] older;
   pipe_op_t entry_op[ENTRIES];
   status_e entry_status[ENTRIES];
 
@@ -235,7 +164,6 @@ module awl_ingress
   logic [ENTRIES-1:0] pick_vec;
   logic [ENTRIES-1:0] commit_ret;
   logic [ENTRIES-1:0] commit_done;
-  logic [ENTRIES-1:0] release_vec;
   logic [ENTRIES-1:0] ans_load;
   logic [ENTRIES-1:0] ans_ack;
   logic [ENTRIES-1:0] log_load;
@@ -259,248 +187,116 @@ module awl_ingress
     end
   end
 
-  // ISSUE REGISTER AND PIPELINE SHADOW
-  logic                               issue_valid_r;
-  logic     [ENTRY_W-1:0]             issue_idx_r;
-  pipe_op_t                           issue_op_r;
-  logic                               issue_mt;
-  logic                               issue_cancel;
-  logic                               issue_stall;
-  logic                               issue_hold;
-  logic     [ STAGES-1:0]             stage_valid_r;
-  logic     [ STAGES-1:0]             stage_mt_r;
-  logic     [ STAGES-1:0][LINE_W-1:0] stage_line_r;
+  // ISSUE REGISTER
+  logic                                  issue_pending;  // in the issue register, maybe cancelled
+  logic     [   ENTRY_W-1:0]             issue_idx;
+  logic                                  issue_mt;
+  logic                                  issue_cancel;
+  logic     [    SHADOW-1:0]             core_shadow;
+  logic     [    SHADOW-1:0]             stash_shadow;
+  logic     [    SHADOW-1:0]             in_shadow;
+  logic     [DATA_BANKS-1:0]             bank_room;
 
-  assign issue_mt = (issue_op_r.cls == CLS_MT);
+  // PORTS
+  logic                                  core_err;
+  logic                                  core_misroute;
+  logic     [    LINE_W-1:0]             core_line;
+  logic                                  core_pred_valid;
+  logic     [   ENTRY_W-1:0]             core_pred;
+  logic     [    SLOT_W-1:0]             core_slot;
+  logic                                  core_push;
+  pipe_op_t                              core_op;
+  logic                                  stash_legal;
+  logic                                  stash_err;
+  logic                                  stash_misroute;
+  logic     [    LINE_W-1:0]             stash_line;
+  logic                                  stash_pred_valid;
+  logic     [   ENTRY_W-1:0]             stash_pred;
+  logic     [    SLOT_W-1:0]             stash_slot;
+  logic                                  stash_push;
+  pipe_op_t                              stash_op;
+  logic                                  in_pred_valid;
+  logic     [   ENTRY_W-1:0]             in_pred;
+  logic     [  REQUESTS-1:0]             port_same;
+  logic     [  IN_DEPTH-1:0][LINE_W-1:0] in_entry_line;
 
-  // The tag pipeline may raise a bank stall after the pick, so the stall is checked again here and
-  // the op goes back to its entry instead of issuing. The hold is checked again too, because an
-  // older entry returned by the commit of the pick cycle was not yet marked as waiting.
-  assign issue_stall = i_tag_bank_stall[tag_bank_of(issue_op_r.line[SET_IDX_W-1:0], SET_W)];
-  assign issue_hold = ((held_vec & pick_state_vec) != '0);
-  assign issue_cancel = issue_valid_r && (issue_stall || issue_hold);
-  assign o_issue_valid = issue_valid_r && !issue_cancel;
-  assign o_issue_op = issue_op_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stage_valid_r <= '0;
-      stage_mt_r <= '0;
-    end else begin
-      stage_valid_r <= {stage_valid_r[STAGES-2:0], o_issue_valid};
-      stage_mt_r <= {stage_mt_r[STAGES-2:0], issue_mt};
-    end
+  for (genvar i = 0; i < IN_DEPTH; i++) begin : g_in_line
+    assign in_entry_line[i] = entry_op[BASE_IN+i].line;
   end
 
-  always_ff @(posedge i_clk) begin
-    stage_line_r <= {stage_line_r[STAGES-2:0], issue_op_r.line};
-  end
-
-  function automatic logic [SHADOW-1:0] shadow_of(input logic [LINE_W-1:0] line);
-    logic [SHADOW-1:0] hit;
-    hit[0] = o_issue_valid && !issue_mt && (issue_op_r.line == line);
-    for (int s = 1; s < SHADOW; s++) begin
-      hit[s] = stage_valid_r[s-1] && !stage_mt_r[s-1] && (stage_line_r[s-1] == line);
-    end
-    return hit;
-  endfunction
-
-  // DATA BANK ROOM
-  // Every op in P0 to P4 may still claim two queue slots of its bank.
-  logic [DATA_BANKS-1:0] bank_room;
-
-  always_comb begin
-    for (int b = 0; b < DATA_BANKS; b++) begin
-      logic [ROOM_W-1:0] need;
-      need = ROOM_W'(2);
-      if (issue_valid_r && (data_bank_of(issue_op_r.line[SET_IDX_W-1:0]) == DATA_BANK_W'(b))) begin
-        need += ROOM_W'(2);
-      end
-      for (int s = 0; s < STAGES; s++) begin
-        logic [DATA_BANK_W-1:0] stage_bank;
-        stage_bank = data_bank_of(stage_line_r[s][SET_IDX_W-1:0]);
-        if (stage_valid_r[s] && (stage_bank == DATA_BANK_W'(b))) begin
-          need += ROOM_W'(2);
-        end
-      end
-      bank_room[b] = (ROOM_W'(i_bank_q_free[b]) >= need);
-    end
-  end
-
-  // CORE PORT
-  logic                   core_fire;
-  logic                   core_write;
-  logic                   core_misroute;
-  logic                   core_err;
-  logic     [ LINE_W-1:0] core_line;
-  logic     [ENTRIES-1:0] core_class;
-  logic     [ENTRIES-1:0] core_alloc;
-  logic     [ENTRIES-1:0] core_same;
-  logic     [ENTRIES-1:0] core_pred_cand;
-  logic                   core_pred_valid;
-  logic     [ENTRY_W-1:0] core_pred;
-  logic     [ SHADOW-1:0] core_shadow;
-  pipe_op_t               core_op;
-
-  assign o_creq_ready = run_r;
-  assign core_fire = i_creq_valid && run_r;
-  assign core_line = i_creq_addr[ADDR_W-1:OFFSET_W];
-  assign core_write = (i_creq_opcode == OPC_WRITE_FULL) || (i_creq_opcode == OPC_WRITE_PART);
-  assign core_misroute = i_misroute_en && (slice_of(core_line) != i_slice_id);
-  assign core_err = core_misroute || (i_creq_opcode == OPC_RESERVED);
-  assign core_class = core_write ? MASK_WB : MASK_RD;
-  assign core_alloc = lowest(free_vec & core_class);
-  assign acc_core = core_fire ? core_alloc : '0;
-  assign core_pred_cand = open_vec & tail_vec & core_same & core_class;
-  assign core_pred_valid = (core_pred_cand != '0) && !core_err;
-  assign core_pred = index_of(core_pred_cand);
-
-  always_comb begin
-    core_op = '0;
-    unique case (i_creq_opcode)
-      OPC_WRITE_FULL: core_op.op = OP_WRITE_FULL;
-      OPC_WRITE_PART: core_op.op = OP_WRITE_PART;
-      default:        core_op.op = OP_READ;
-    endcase
-    core_op.line = core_line;
-    core_op.pid  = i_creq_pid;
-    core_op.src  = i_creq_src;
-    core_op.rtag = i_creq_tag;
-  end
-
-  // STASH PORT
-  logic                   stash_fire;
-  logic                   stash_legal;
-  logic                   stash_misroute;
-  logic                   stash_err;
-  logic                   stash_hint_mode;
-  logic     [ LINE_W-1:0] stash_line;
-  logic     [ENTRIES-1:0] stash_alloc;
-  logic     [ENTRIES-1:0] stash_same;
-  logic     [ENTRIES-1:0] stash_pred_cand;
-  logic                   stash_pred_valid;
-  logic     [ENTRY_W-1:0] stash_pred;
-  logic     [ SHADOW-1:0] stash_shadow;
-  pipe_op_t               stash_op;
-
-  assign o_sreq_ready = run_r;
-  assign stash_fire = i_sreq_valid && run_r;
-  assign stash_line = i_sreq_addr[ADDR_W-1:OFFSET_W];
-  assign stash_legal = (i_sreq_opcode == OPC_WRITE_FULL) || (i_sreq_opcode == OPC_WRITE_PART);
-  assign stash_misroute = i_misroute_en && (slice_of(stash_line) != i_slice_id);
-  assign stash_err = stash_misroute || !stash_legal;
-  assign stash_alloc = lowest(free_vec & MASK_ST);
-  assign acc_stash = stash_fire ? stash_alloc : '0;
-  assign stash_pred_cand = open_vec & tail_vec & stash_same & MASK_ST;
-  assign stash_pred_valid = (stash_pred_cand != '0) && !stash_err;
-  assign stash_pred = index_of(stash_pred_cand);
-
-  // The reserved mode value 3 behaves as LLC plus hint.
-  assign stash_hint_mode = (i_stash_mode != STASH_OFF) && (i_stash_mode != STASH_LLC);
-
-  always_comb begin
-    stash_op = '0;
-    stash_op.op = (i_sreq_opcode == OPC_WRITE_FULL) ? OP_WRITE_FULL : OP_WRITE_PART;
-    stash_op.line = stash_line;
-    stash_op.pid = i_sreq_pid;
-    stash_op.src = i_sreq_src;
-    stash_op.rtag = i_sreq_tag;
-    stash_op.stash = (i_stash_mode != STASH_OFF);
-    stash_op.hint = stash_hint_mode && i_sreq_hint;
-    stash_op.core = i_sreq_core;
-  end
-
-  // MAINTENANCE AND INTERNAL PORTS
-  logic [ENTRIES-1:0] mt_alloc;
-  logic [ENTRIES-1:0] in_alloc;
-  logic [ENTRIES-1:0] in_same;
-  logic [ENTRIES-1:0] in_pred_cand;
-  logic               in_pred_valid;
-  logic [ENTRY_W-1:0] in_pred;
-  logic [ SHADOW-1:0] in_shadow;
-
-  assign mt_alloc = lowest(free_vec & MASK_MT);
-  assign o_mt_ready = run_r && (mt_alloc != '0);
-  assign acc_mt = (i_mt_valid && o_mt_ready) ? mt_alloc : '0;
-
-  assign in_alloc = lowest(free_vec & MASK_IN);
-  assign o_in_ready = run_r && (in_alloc != '0);
-  assign acc_in = (i_in_valid && o_in_ready) ? in_alloc : '0;
-  assign in_pred_cand = open_vec & tail_vec & in_same & MASK_IN;
-  assign in_pred_valid = (in_pred_cand != '0);
-  assign in_pred = index_of(in_pred_cand);
-
-  // The function reads the pipeline shadow as well as its argument, so it is called from an
-  // always_comb block, which is sensitive to both.
-  always_comb begin
-    core_shadow  = shadow_of(core_line);
-    stash_shadow = shadow_of(stash_line);
-    in_shadow    = shadow_of(i_in_op.line);
-  end
-
-  assign accept_vec = acc_core | acc_stash | acc_mt | acc_in;
-
-  assign tail_taken = ((core_fire && core_pred_valid) ? core_pred_cand : '0) |
-                      ((stash_fire && stash_pred_valid) ? stash_pred_cand : '0) |
-                      ((i_in_valid && o_in_ready) ? in_pred_cand : '0);
-
-  // LINE AND SET ORDER
-  logic [REQUESTS-1:0][  LINE_W-1:0] request_line;
-  logic [REQUESTS-1:0][REQUESTS-1:0] request_older;
-  logic [REQUESTS-1:0]               port_same;
-  logic [REQUESTS-1:0]               request_held;
-
-  for (genvar i = 0; i < REQUESTS; i++) begin : g_request
-    assign request_line[i]  = entry_op[i].line;
-    assign request_older[i] = older[i][REQUESTS-1:0];
-  end
-
-  awl_ingress_order #(
-      .SETS   (SETS),
-      .BASE_ST(BASE_ST),
-      .ENTRIES(REQUESTS)
-  ) u_order (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_accept    (accept_vec[REQUESTS-1:0]),
-      .i_core_line (core_line),
-      .i_stash_line(stash_line),
-      .i_entry_line(request_line),
-      .o_port_same (port_same),
-      .i_older     (request_older),
-      .i_line_wait (line_wait_vec[REQUESTS-1:0]),
-      .i_set_wait  (set_wait_vec[REQUESTS-1:0]),
-      .i_may_alloc (may_alloc_vec[REQUESTS-1:0]),
-      .o_held      (request_held)
+  awl_ingress_accept #(
+      .ENTRIES (ENTRIES),
+      .REQUESTS(REQUESTS),
+      .BASE_WB (BASE_WB),
+      .BASE_ST (BASE_ST),
+      .BASE_MT (BASE_MT),
+      .BASE_IN (BASE_IN),
+      .MASK_RD (MASK_RD),
+      .MASK_WB (MASK_WB),
+      .MASK_ST (MASK_ST),
+      .MASK_MT (MASK_MT),
+      .MASK_IN (MASK_IN)
+  ) u_accept (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_run             (run_r),
+      .i_slice_id        (i_slice_id),
+      .i_misroute_en     (i_misroute_en),
+      .i_stash_mode      (i_stash_mode),
+      .i_creq_valid      (i_creq_valid),
+      .o_creq_ready      (o_creq_ready),
+      .i_creq_addr       (i_creq_addr),
+      .i_creq_opcode     (i_creq_opcode),
+      .i_creq_pid        (i_creq_pid),
+      .i_creq_src        (i_creq_src),
+      .i_creq_tag        (i_creq_tag),
+      .i_sreq_valid      (i_sreq_valid),
+      .o_sreq_ready      (o_sreq_ready),
+      .i_sreq_addr       (i_sreq_addr),
+      .i_sreq_opcode     (i_sreq_opcode),
+      .i_sreq_pid        (i_sreq_pid),
+      .i_sreq_src        (i_sreq_src),
+      .i_sreq_tag        (i_sreq_tag),
+      .i_sreq_hint       (i_sreq_hint),
+      .i_sreq_core       (i_sreq_core),
+      .i_mt_valid        (i_mt_valid),
+      .o_mt_ready        (o_mt_ready),
+      .i_mt_op           (i_mt_op),
+      .i_in_valid        (i_in_valid),
+      .o_in_ready        (o_in_ready),
+      .i_in_op           (i_in_op),
+      .i_free            (free_vec),
+      .i_open            (open_vec),
+      .i_tail            (tail_vec),
+      .i_port_same       (port_same),
+      .i_in_entry_line   (in_entry_line),
+      .o_acc_core        (acc_core),
+      .o_acc_stash       (acc_stash),
+      .o_acc_mt          (acc_mt),
+      .o_acc_in          (acc_in),
+      .o_tail_taken      (tail_taken),
+      .o_core_err        (core_err),
+      .o_core_misroute   (core_misroute),
+      .o_core_line       (core_line),
+      .o_core_pred_valid (core_pred_valid),
+      .o_core_pred       (core_pred),
+      .o_core_slot       (core_slot),
+      .o_core_push       (core_push),
+      .o_core_op         (core_op),
+      .o_stash_legal     (stash_legal),
+      .o_stash_err       (stash_err),
+      .o_stash_misroute  (stash_misroute),
+      .o_stash_line      (stash_line),
+      .o_stash_pred_valid(stash_pred_valid),
+      .o_stash_pred      (stash_pred),
+      .o_stash_slot      (stash_slot),
+      .o_stash_push      (stash_push),
+      .o_stash_op        (stash_op),
+      .o_in_pred_valid   (in_pred_valid),
+      .o_in_pred         (in_pred)
   );
 
-  // Maintenance and internal ops are never held. A failed fill closes its tracker only when its
-  // internal op commits, and requests of its line may be waiting for that close.
-  assign held_vec = {{(ENTRIES - REQUESTS) {1'b0}}, request_held};
-
-  // Maintenance and internal entries never take part in the set rule.
-  logic unused_may_alloc;
-  assign unused_may_alloc = ^may_alloc_vec[ENTRIES-1:REQUESTS];
-
-  for (genvar j = 0; j < ENTRIES; j++) begin : g_same
-    if (j < BASE_ST) begin : g_core
-      assign core_same[j]  = port_same[j];
-      assign stash_same[j] = 1'b0;
-      assign in_same[j]    = 1'b0;
-    end else if (j < BASE_MT) begin : g_stash
-      assign core_same[j]  = 1'b0;
-      assign stash_same[j] = port_same[j];
-      assign in_same[j]    = 1'b0;
-    end else if (j < BASE_IN) begin : g_maint
-      assign core_same[j]  = 1'b0;
-      assign stash_same[j] = 1'b0;
-      assign in_same[j]    = 1'b0;
-    end else begin : g_internal
-      assign core_same[j]  = 1'b0;
-      assign stash_same[j] = 1'b0;
-      assign in_same[j]    = (entry_op[j].line == i_in_op.line);
-    end
-  end
+  assign accept_vec = acc_core | acc_stash | acc_mt | acc_in;
 
   // WRITE DATA
   logic                  core_data_done;
@@ -511,11 +307,6 @@ module awl_ingress
   logic [LINE_BYTES-1:0] core_line_be;
   logic [ LINE_BITS-1:0] stash_line_data;
   logic [LINE_BYTES-1:0] stash_line_be;
-  logic [    SLOT_W-1:0] core_data_alloc;
-  logic [    SLOT_W-1:0] stash_data_alloc;
-
-  assign core_data_alloc  = SLOT_W'(int'(index_of(core_alloc)) - BASE_WB);
-  assign stash_data_alloc = SLOT_W'(int'(index_of(stash_alloc)) - BASE_ST);
 
   awl_ingress_wdata #(
       .SLOTS(WB_CREDITS)
@@ -523,8 +314,8 @@ module awl_ingress
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_run      (run_r),
-      .i_req_push (core_fire && core_write),
-      .i_req_slot (core_data_alloc),
+      .i_req_push (core_push),
+      .i_req_slot (core_slot),
       .i_req_full (i_creq_opcode == OPC_WRITE_FULL),
       .i_wd_valid (i_cwd_valid),
       .o_wd_ready (o_cwd_ready),
@@ -544,8 +335,8 @@ module awl_ingress
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_run      (run_r),
-      .i_req_push (stash_fire && stash_legal),
-      .i_req_slot (stash_data_alloc),
+      .i_req_push (stash_push),
+      .i_req_slot (stash_slot),
       .i_req_full (i_sreq_opcode == OPC_WRITE_FULL),
       .i_wd_valid (i_swd_valid),
       .o_wd_ready (o_swd_ready),
@@ -559,183 +350,91 @@ module awl_ingress
       .o_rd_be    (stash_line_be)
   );
 
-  assign data_done = (core_data_done ? (ENTRIES'(1) << entry_index(
-      CLS_WB, core_data_slot
-  )) : '0) | (stash_data_done ? (ENTRIES'(1) << entry_index(
-      CLS_ST, stash_data_slot
-  )) : '0);
+  assign data_done = (core_data_done ? (MASK_WB & (ENTRIES'(1) << (BASE_WB + int'(core_data_slot))))
+                                     : '0) |
+      (stash_data_done ? (MASK_ST & (ENTRIES'(1) << (BASE_ST + int'(stash_data_slot)))) : '0);
 
   assign o_slot_rd_data = (i_slot_rd_cls == CLS_ST) ? stash_line_data : core_line_data;
   assign o_slot_rd_be = (i_slot_rd_cls == CLS_ST) ? stash_line_be : core_line_be;
 
-  // COMMIT AND RELEASE
-  logic [ENTRY_W-1:0] commit_idx;
-  logic               commit_wake_trk;
-  logic               commit_wake_wb;
-  logic               commit_release;
-  logic [ENTRY_W-1:0] release_idx;
-
-  assign commit_idx = entry_index(i_commit.op.cls, i_commit.op.slot);
-  assign commit_ret = (i_commit.valid && i_commit.ret) ? (ENTRIES'(1) << commit_idx) : '0;
-  assign commit_done = (i_commit.valid && !i_commit.ret) ? (ENTRIES'(1) << commit_idx) : '0;
-  assign commit_wake_trk = (i_commit.reason == RET_SET_FULL) ||
-                           (i_commit.reason == RET_TRK_FULL) ||
-                           (i_commit.reason == RET_LINE_BUSY);
-  assign commit_wake_wb = (i_commit.reason == RET_WB_FULL) || (i_commit.reason == RET_LINE_BUSY);
-  assign commit_release = i_commit.bank_wr_full || i_commit.bank_wr_part ||
-                          i_commit.store_from_slot;
-
-  assign release_idx = entry_index(i_slot_release_cls, i_slot_release_slot);
-  assign release_vec = i_slot_release ? (ENTRIES'(1) << release_idx) : '0;
-
   // ENTRIES
-  logic commit_any;
-
-  assign commit_any = (commit_done != '0);
-
-  for (genvar i = 0; i < ENTRIES; i++) begin : g_entry
-    localparam cls_e ECLS = entry_cls(i);
-
-    logic                   accept;
-    logic                   acc_err;
-    logic                   acc_log;
-    logic                   acc_data;
-    logic                   acc_pred_valid;
-    logic     [ENTRY_W-1:0] acc_pred;
-    logic     [ SHADOW-1:0] acc_shadow;
-    pipe_op_t               acc_op;
-
-    // ACCEPT SOURCE
-    if (ECLS == CLS_RD || ECLS == CLS_WB) begin : g_core
-      assign accept = acc_core[i];
-      assign acc_err = core_err;
-      assign acc_log = core_misroute;
-      assign acc_data = (ECLS == CLS_WB);
-      assign acc_pred_valid = core_pred_valid;
-      assign acc_pred = core_pred;
-      assign acc_shadow = core_shadow;
-      assign acc_op = core_op;
-    end else if (ECLS == CLS_ST) begin : g_stash
-      assign accept = acc_stash[i];
-      assign acc_err = stash_err;
-      assign acc_log = stash_misroute;
-      assign acc_data = stash_legal;
-      assign acc_pred_valid = stash_pred_valid;
-      assign acc_pred = stash_pred;
-      assign acc_shadow = stash_shadow;
-      assign acc_op = stash_op;
-    end else if (ECLS == CLS_MT) begin : g_maint
-      assign accept = acc_mt[i];
-      assign acc_err = 1'b0;
-      assign acc_log = 1'b0;
-      assign acc_data = 1'b0;
-      assign acc_pred_valid = 1'b0;
-      assign acc_pred = '0;
-      assign acc_shadow = '0;
-      assign acc_op = i_mt_op;
-    end else begin : g_internal
-      assign accept = acc_in[i];
-      assign acc_err = 1'b0;
-      assign acc_log = 1'b0;
-      assign acc_data = 1'b0;
-      assign acc_pred_valid = in_pred_valid;
-      assign acc_pred = in_pred;
-      assign acc_shadow = in_shadow;
-      assign acc_op = i_in_op;
-    end
-
-    awl_ingress_entry #(
-        .SETS        (SETS),
-        .CLS         (ECLS),
-        .SLOT        (entry_slot(i)),
-        .ENTRY_W     (ENTRY_W),
-        .SHADOW      (SHADOW),
-        .WAIT_W      (WAIT_W),
-        .STARVE_BOUND(STARVE_BOUND)
-    ) u_entry (
-        .i_clk            (i_clk),
-        .i_rst_n          (i_rst_n),
-        .i_accept         (accept),
-        .i_acc_err        (acc_err),
-        .i_acc_log        (acc_log),
-        .i_acc_data       (acc_data),
-        .i_acc_pred_valid (acc_pred_valid),
-        .i_acc_pred       (acc_pred),
-        .i_acc_shadow     (acc_shadow),
-        .i_acc_op         (acc_op),
-        .i_tail_taken     (tail_taken[i]),
-        .i_data_done      (data_done[i]),
-        .i_pick           (pick_vec[i]),
-        .i_pick_internal  (pick_internal),
-        .i_issue_valid    (issue_valid_r),
-        .i_issue_mt       (issue_mt),
-        .i_issue_line     (issue_op_r.line),
-        .i_issue_cancel   (issue_cancel),
-        .i_issued         (o_issue_valid),
-        .i_tag_bank_busy  (i_tag_bank_busy),
-        .i_tag_bank_stall (i_tag_bank_stall),
-        .i_bank_room      (bank_room),
-        .i_held           (held_vec[i]),
-        .i_commit_ret     (commit_ret[i]),
-        .i_commit_done    (commit_done[i]),
-        .i_commit_any     (commit_any),
-        .i_commit_idx     (commit_idx),
-        .i_commit_reason  (i_commit.reason),
-        .i_commit_status  (i_commit.status),
-        .i_commit_complete(i_commit.complete),
-        .i_commit_release (commit_release),
-        .i_wake_trk       (commit_wake_trk),
-        .i_wake_wb        (commit_wake_wb),
-        .i_evt_trk_close  (i_evt_trk_close || trk_unheld),
-        .i_evt_wb_free    (i_evt_wb_free || wb_unheld),
-        .i_release        (release_vec[i]),
-        .i_ans_load       (ans_load[i]),
-        .i_ans_ack        (ans_ack[i]),
-        .i_log_load       (log_load[i]),
-        .o_op             (entry_op[i]),
-        .o_status         (entry_status[i]),
-        .o_eligible       (eligible[i]),
-        .o_bank_idle      (bank_idle[i]),
-        .o_free           (free_vec[i]),
-        .o_free_now       (free_now[i]),
-        .o_open           (open_vec[i]),
-        .o_tail           (tail_vec[i]),
-        .o_woken          (woken_vec[i]),
-        .o_urgent         (urgent_vec[i]),
-        .o_resv_trk       (resv_trk_vec[i]),
-        .o_resv_wb        (resv_wb_vec[i]),
-        .o_line_wait      (line_wait_vec[i]),
-        .o_set_wait       (set_wait_vec[i]),
-        .o_may_alloc      (may_alloc_vec[i]),
-        .o_ans_owed       (ans_owed_vec[i]),
-        .o_log_owed       (log_owed_vec[i]),
-        .o_in_pipe        (pipe_vec[i]),
-        .o_in_issue       (pick_state_vec[i]),
-        .o_data_wait      (data_wait_vec[i]),
-        .o_release_wait   (release_wait_vec[i])
-    );
-  end
-
-  // ACCEPT ORDER
-  for (genvar i = 0; i < ENTRIES; i++) begin : g_age_row
-    assign older[i][i] = 1'b0;
-    for (genvar j = i + 1; j < ENTRIES; j++) begin : g_age_col
-      logic before_r;  // entry i accepted before entry j
-
-      // Two entries accepted together come from different ports, and the lower index counts as
-      // older.
-      always_ff @(posedge i_clk) begin
-        if (!i_rst_n) begin
-          before_r <= 1'b0;
-        end else if (accept_vec[i] || accept_vec[j]) begin
-          before_r <= accept_vec[j];
-        end
-      end
-
-      assign older[j][i] = before_r;
-      assign older[i][j] = !before_r;
-    end
-  end
+  awl_ingress_entries #(
+      .SETS      (SETS),
+      .RD_CREDITS(RD_CREDITS),
+      .WB_CREDITS(WB_CREDITS),
+      .ST_CREDITS(ST_CREDITS),
+      .SHADOW    (SHADOW)
+  ) u_entries (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_acc_core         (acc_core),
+      .i_acc_stash        (acc_stash),
+      .i_acc_mt           (acc_mt),
+      .i_acc_in           (acc_in),
+      .i_core_err         (core_err),
+      .i_core_misroute    (core_misroute),
+      .i_core_pred_valid  (core_pred_valid),
+      .i_core_pred        (core_pred),
+      .i_core_shadow      (core_shadow),
+      .i_core_op          (core_op),
+      .i_core_line        (core_line),
+      .i_stash_legal      (stash_legal),
+      .i_stash_err        (stash_err),
+      .i_stash_misroute   (stash_misroute),
+      .i_stash_pred_valid (stash_pred_valid),
+      .i_stash_pred       (stash_pred),
+      .i_stash_shadow     (stash_shadow),
+      .i_stash_op         (stash_op),
+      .i_stash_line       (stash_line),
+      .i_mt_op            (i_mt_op),
+      .i_in_pred_valid    (in_pred_valid),
+      .i_in_pred          (in_pred),
+      .i_in_shadow        (in_shadow),
+      .i_in_op            (i_in_op),
+      .i_tail_taken       (tail_taken),
+      .i_data_done        (data_done),
+      .o_port_same        (port_same),
+      .i_pick             (pick_vec),
+      .i_pick_internal    (pick_internal),
+      .i_issue_pending    (issue_pending),
+      .i_issue_mt         (issue_mt),
+      .i_issue_line       (o_issue_op.line),
+      .i_issue_cancel     (issue_cancel),
+      .i_issued           (o_issue_valid),
+      .i_tag_bank_busy    (i_tag_bank_busy),
+      .i_tag_bank_stall   (i_tag_bank_stall),
+      .i_bank_room        (bank_room),
+      .i_commit           (i_commit),
+      .i_evt_trk_close    (i_evt_trk_close || trk_unheld),
+      .i_evt_wb_free      (i_evt_wb_free || wb_unheld),
+      .i_slot_release     (i_slot_release),
+      .i_slot_release_cls (i_slot_release_cls),
+      .i_slot_release_slot(i_slot_release_slot),
+      .i_ans_load         (ans_load),
+      .i_ans_ack          (ans_ack),
+      .i_log_load         (log_load),
+      .o_op               (entry_op),
+      .o_status           (entry_status),
+      .o_eligible         (eligible),
+      .o_bank_idle        (bank_idle),
+      .o_free             (free_vec),
+      .o_free_now         (free_now),
+      .o_open             (open_vec),
+      .o_tail             (tail_vec),
+      .o_woken            (woken_vec),
+      .o_urgent           (urgent_vec),
+      .o_resv_trk         (resv_trk_vec),
+      .o_resv_wb          (resv_wb_vec),
+      .o_line_wait        (line_wait_vec),
+      .o_set_wait         (set_wait_vec),
+      .o_held             (held_vec),
+      .o_ans_owed         (ans_owed_vec),
+      .o_log_owed         (log_owed_vec),
+      .o_pick_state       (pick_state_vec),
+      .o_older            (older),
+      .o_commit_ret       (commit_ret),
+      .o_commit_done      (commit_done)
+  );
 
   // PICK
 
@@ -769,135 +468,101 @@ module awl_ingress
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      issue_valid_r <= 1'b0;
-    end else begin
-      issue_valid_r <= pick_valid;
-    end
+  awl_ingress_issue #(
+      .SETS   (SETS),
+      .ENTRIES(ENTRIES),
+      .SHADOW (SHADOW)
+  ) u_issue (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_pick          (pick_vec),
+      .i_pick_valid    (pick_valid),
+      .i_pick_op       (pipe_op_t'(pick_bits)),
+      .i_hold          ((held_vec & pick_state_vec) != '0),
+      .i_tag_bank_stall(i_tag_bank_stall),
+      .i_bank_q_free   (i_bank_q_free),
+      .o_issue_valid   (o_issue_valid),
+      .o_issue_op      (o_issue_op),
+      .o_pending       (issue_pending),
+      .o_pending_idx   (issue_idx),
+      .o_pending_mt    (issue_mt),
+      .o_cancel        (issue_cancel),
+      .i_core_line     (core_line),
+      .i_stash_line    (stash_line),
+      .i_in_line       (i_in_op.line),
+      .o_core_shadow   (core_shadow),
+      .o_stash_shadow  (stash_shadow),
+      .o_in_shadow     (in_shadow),
+      .o_bank_room     (bank_room)
+  );
+
+  // ANSWERS AND MISROUTE LOG
+  logic [ENTRIES-1:0][ SRC_W-1:0] entry_src;
+  logic [ENTRIES-1:0][RTAG_W-1:0] entry_rtag;
+  logic [ENTRIES-1:0][LINE_W-1:0] entry_line;
+  logic [ENTRIES-1:0][       1:0] entry_status_bits;
+
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_answer_fields
+    assign entry_src[i] = entry_op[i].src;
+    assign entry_rtag[i] = entry_op[i].rtag;
+    assign entry_line[i] = entry_op[i].line;
+    assign entry_status_bits[i] = entry_status[i];
   end
 
-  always_ff @(posedge i_clk) begin
-    issue_idx_r <= index_of(pick_vec);
-    issue_op_r  <= pipe_op_t'(pick_bits);
-  end
-
-  // ANSWERS
-  // Error responses for RD entries, completions for WB and ST entries
-  localparam int ANSWERS = 3;
-
-  logic [ANSWERS-1:0]              ans_valid_r;
-  logic [ANSWERS-1:0][ENTRY_W-1:0] ans_idx_r;
-  logic [ANSWERS-1:0]              ans_ready;
-  logic [ANSWERS-1:0][ENTRIES-1:0] ans_next;
-  logic [ANSWERS-1:0]              ans_reload;
-
-  assign ans_ready   = {i_scmp_ready, i_ccmp_ready, i_err_rsp_ready};
-  assign ans_next[0] = lowest(ans_owed_vec & MASK_RD);
-  assign ans_next[1] = lowest(ans_owed_vec & MASK_WB);
-  assign ans_next[2] = lowest(ans_owed_vec & MASK_ST);
-
-  always_comb begin
-    ans_load = '0;
-    ans_ack  = '0;
-    for (int a = 0; a < ANSWERS; a++) begin
-      ans_reload[a] = !ans_valid_r[a] || ans_ready[a];
-      if (ans_reload[a]) ans_load |= ans_next[a];
-      if (ans_valid_r[a] && ans_ready[a]) ans_ack |= ENTRIES'(1) << ans_idx_r[a];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ans_valid_r <= '0;
-      ans_idx_r   <= '0;
-    end else begin
-      for (int a = 0; a < ANSWERS; a++) begin
-        if (ans_reload[a]) begin
-          ans_valid_r[a] <= (ans_next[a] != '0);
-          ans_idx_r[a]   <= index_of(ans_next[a]);
-        end
-      end
-    end
-  end
-
-  assign o_err_rsp_valid = ans_valid_r[0];
-  assign o_err_rsp_src   = entry_op[ans_idx_r[0]].src;
-  assign o_err_rsp_tag   = entry_op[ans_idx_r[0]].rtag;
-  assign o_ccmp_valid    = ans_valid_r[1];
-  assign o_ccmp_src      = entry_op[ans_idx_r[1]].src;
-  assign o_ccmp_tag      = entry_op[ans_idx_r[1]].rtag;
-  assign o_ccmp_status   = entry_status[ans_idx_r[1]];
-  assign o_scmp_valid    = ans_valid_r[2];
-  assign o_scmp_src      = entry_op[ans_idx_r[2]].src;
-  assign o_scmp_tag      = entry_op[ans_idx_r[2]].rtag;
-  assign o_scmp_status   = entry_status[ans_idx_r[2]];
-
-  // MISROUTE LOG
-  logic              misroute_r;
-  logic [LINE_W-1:0] misroute_line_r;
-  logic [LINE_W-1:0] log_line;
-
-  assign log_load = lowest(log_owed_vec);
-
-  always_comb begin
-    log_line = '0;
-    for (int i = 0; i < ENTRIES; i++) begin
-      if (log_load[i]) log_line |= entry_op[i].line;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      misroute_r <= 1'b0;
-    end else begin
-      misroute_r <= (log_load != '0);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    misroute_line_r <= log_line;
-  end
-
-  assign o_misroute = misroute_r;
-  assign o_misroute_line = misroute_line_r;
+  awl_ingress_answer #(
+      .ENTRIES(ENTRIES),
+      .MASK_RD(MASK_RD),
+      .MASK_WB(MASK_WB),
+      .MASK_ST(MASK_ST)
+  ) u_answer (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_ans_owed     (ans_owed_vec),
+      .i_log_owed     (log_owed_vec),
+      .i_src          (entry_src),
+      .i_rtag         (entry_rtag),
+      .i_line         (entry_line),
+      .i_status       (entry_status_bits),
+      .o_ans_load     (ans_load),
+      .o_ans_ack      (ans_ack),
+      .o_log_load     (log_load),
+      .o_err_rsp_valid(o_err_rsp_valid),
+      .i_err_rsp_ready(i_err_rsp_ready),
+      .o_err_rsp_src  (o_err_rsp_src),
+      .o_err_rsp_tag  (o_err_rsp_tag),
+      .o_ccmp_valid   (o_ccmp_valid),
+      .i_ccmp_ready   (i_ccmp_ready),
+      .o_ccmp_src     (o_ccmp_src),
+      .o_ccmp_tag     (o_ccmp_tag),
+      .o_ccmp_status  (o_ccmp_status),
+      .o_scmp_valid   (o_scmp_valid),
+      .i_scmp_ready   (i_scmp_ready),
+      .o_scmp_src     (o_scmp_src),
+      .o_scmp_tag     (o_scmp_tag),
+      .o_scmp_status  (o_scmp_status),
+      .o_misroute     (o_misroute),
+      .o_misroute_line(o_misroute_line)
+  );
 
   // CREDITS
-  localparam int CREDIT_CLASSES = 3;
-
-  logic [CREDIT_CLASSES-1:0][CREDIT_W-1:0] owed_r;
-  logic [CREDIT_CLASSES-1:0][CREDIT_W-1:0] owed_nxt;
-  logic [CREDIT_CLASSES-1:0][CREDIT_W-1:0] freed;
-  logic [CREDIT_CLASSES-1:0]               return_now;
-  logic [CREDIT_CLASSES-1:0]               crd_r;
-
-  assign freed[0] = count_ones(free_now & MASK_RD);
-  assign freed[1] = count_ones(free_now & MASK_WB);
-  assign freed[2] = count_ones(free_now & MASK_ST);
-
-  always_comb begin
-    for (int c = 0; c < CREDIT_CLASSES; c++) begin
-      return_now[c] = run_r && (owed_r[c] != '0);
-      owed_nxt[c]   = owed_r[c] + freed[c] - CREDIT_W'(return_now[c]);
-    end
-  end
-
-  // The initial credits are owed from reset and leave once the tag walk has ended.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      owed_r[0] <= CREDIT_W'(RD_CREDITS);
-      owed_r[1] <= CREDIT_W'(WB_CREDITS);
-      owed_r[2] <= CREDIT_W'(ST_CREDITS);
-      crd_r <= '0;
-    end else begin
-      owed_r <= owed_nxt;
-      crd_r  <= return_now;
-    end
-  end
-
-  assign o_crd_rd = crd_r[0];
-  assign o_crd_wb = crd_r[1];
-  assign o_crd_st = crd_r[2];
+  awl_ingress_credit #(
+      .ENTRIES   (ENTRIES),
+      .RD_CREDITS(RD_CREDITS),
+      .WB_CREDITS(WB_CREDITS),
+      .ST_CREDITS(ST_CREDITS),
+      .MASK_RD   (MASK_RD),
+      .MASK_WB   (MASK_WB),
+      .MASK_ST   (MASK_ST)
+  ) u_credit (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_run     (run_r),
+      .i_free    (free_vec),
+      .i_free_now(free_now),
+      .o_crd_rd  (o_crd_rd),
+      .o_crd_wb  (o_crd_wb),
+      .o_crd_st  (o_crd_st)
+  );
 
   // RESERVATIONS
   awl_ingress_resv #(
@@ -915,7 +580,7 @@ module awl_ingress
       .i_commit_reason  (i_commit.reason),
       .i_commit_trk_take(i_commit.trk_alloc),
       .i_commit_wb_take (i_commit.wb_alloc),
-      .i_issue_idx      (issue_idx_r),
+      .i_issue_idx      (issue_idx),
       .o_resv_trk_count (o_resv_trk_count),
       .o_resv_wb_count  (o_resv_wb_count),
       .o_issue_resv     (o_issue_resv),
@@ -924,153 +589,25 @@ module awl_ingress
   );
 
   // UNUSED INPUTS
-  // The byte offset of a request address and most commit fields have no use here.
+  // Most commit fields have no use here.
   logic unused_inputs;
-  assign unused_inputs = ^{i_creq_addr[OFFSET_W-1:0], i_sreq_addr[OFFSET_W-1:0], i_commit};
+  assign unused_inputs = ^i_commit;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic [CREDIT_CLASSES-1:0][CREDIT_W-1:0] in_use;
-
-  assign in_use[0] = count_ones(~free_vec & MASK_RD);
-  assign in_use[1] = count_ones(~free_vec & MASK_WB);
-  assign in_use[2] = count_ones(~free_vec & MASK_ST);
-
-  property p_core_has_entry;
-    @(posedge i_clk) disable iff (!i_rst_n) core_fire |-> (core_alloc != '0);
-  endproperty
-  assert property (p_core_has_entry)
-  else $error("awl_ingress: core request without a free header entry");
-
-  property p_stash_has_entry;
-    @(posedge i_clk) disable iff (!i_rst_n) stash_fire |-> (stash_alloc != '0);
-  endproperty
-  assert property (p_stash_has_entry)
-  else $error("awl_ingress: stash request without a free header entry");
-
-  property p_rd_credits;
-    @(posedge i_clk) disable iff (!i_rst_n) (owed_r[0] + in_use[0]) <= CREDIT_W'(RD_CREDITS);
-  endproperty
-  assert property (p_rd_credits)
-  else $error("awl_ingress: RD credits overflow");
-
-  property p_wb_credits;
-    @(posedge i_clk) disable iff (!i_rst_n) (owed_r[1] + in_use[1]) <= CREDIT_W'(WB_CREDITS);
-  endproperty
-  assert property (p_wb_credits)
-  else $error("awl_ingress: WB credits overflow");
-
-  property p_st_credits;
-    @(posedge i_clk) disable iff (!i_rst_n) (owed_r[2] + in_use[2]) <= CREDIT_W'(ST_CREDITS);
-  endproperty
-  assert property (p_st_credits)
-  else $error("awl_ingress: ST credits overflow");
-
-  property p_issue_bank_open;
-    @(posedge i_clk) disable iff (!i_rst_n) o_issue_valid |-> !i_tag_bank_stall[tag_bank_of(
-        o_issue_op.line[SET_IDX_W-1:0], SET_W
-    )];
-  endproperty
-  assert property (p_issue_bank_open)
-  else $error("awl_ingress: issue to a stalled tag bank");
-
-  for (genvar s = 0; s < STAGES; s++) begin : g_line_check
-    property p_one_op_per_line;
-      @(posedge i_clk) disable iff (!i_rst_n)
-      (o_issue_valid && !issue_mt && stage_valid_r[s] && !stage_mt_r[s]) |->
-          (stage_line_r[s] != o_issue_op.line);
-    endproperty
-    assert property (p_one_op_per_line)
-    else $error("awl_ingress: two ops to one line in the tag pipeline");
-  end
-
-  property p_err_rsp_stable;
-    @(posedge i_clk) disable iff (!i_rst_n)
-    (o_err_rsp_valid && !i_err_rsp_ready) |=>
-        (o_err_rsp_valid && $stable(
-        o_err_rsp_src
-    ) && $stable(
-        o_err_rsp_tag
-    ));
-  endproperty
-  assert property (p_err_rsp_stable)
-  else $error("awl_ingress: error response changed before it was taken");
-
-  property p_ccmp_stable;
-    @(posedge i_clk) disable iff (!i_rst_n)
-    (o_ccmp_valid && !i_ccmp_ready) |=>
-        (o_ccmp_valid && $stable(
-        {o_ccmp_src, o_ccmp_tag, o_ccmp_status}
-    ));
-  endproperty
-  assert property (p_ccmp_stable)
-  else $error("awl_ingress: core completion changed before it was taken");
-
-  property p_scmp_stable;
-    @(posedge i_clk) disable iff (!i_rst_n)
-    (o_scmp_valid && !i_scmp_ready) |=>
-        (o_scmp_valid && $stable(
-        {o_scmp_src, o_scmp_tag, o_scmp_status}
-    ));
-  endproperty
-  assert property (p_scmp_stable)
-  else $error("awl_ingress: stash completion changed before it was taken");
-
-  property p_mt_held;
-    @(posedge i_clk) disable iff (!i_rst_n) (i_mt_valid && !o_mt_ready) |=> (i_mt_valid && $stable(
-        i_mt_op
-    ));
-  endproperty
-  assert property (p_mt_held)
-  else $error("awl_ingress: maintenance op withdrawn before it was taken");
-
-  property p_in_held;
-    @(posedge i_clk) disable iff (!i_rst_n) (i_in_valid && !o_in_ready) |=> (i_in_valid && $stable(
-        i_in_op
-    ));
-  endproperty
-  assert property (p_in_held)
-  else $error("awl_ingress: internal op withdrawn before it was taken");
-
-  property p_commit_in_pipe;
-    @(posedge i_clk) disable iff (!i_rst_n) i_commit.valid |-> pipe_vec[commit_idx];
-  endproperty
-  assert property (p_commit_in_pipe)
-  else $error("awl_ingress: commit for an entry that has no op in the pipeline");
-
-  property p_release_expected;
-    @(posedge i_clk) disable iff (!i_rst_n) i_slot_release |-> release_wait_vec[release_idx];
-  endproperty
-  assert property (p_release_expected)
-  else $error("awl_ingress: slot release for an entry that holds no data");
-
-  property p_data_expected;
-    @(posedge i_clk) disable iff (!i_rst_n) (data_done & ~data_wait_vec) == '0;
-  endproperty
-  assert property (p_data_expected)
-  else $error("awl_ingress: write data for an entry that is not waiting");
-
   property p_one_in_issue;
     @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
         pick_state_vec
-    ) && (issue_valid_r == (pick_state_vec != '0));
+    ) && (issue_pending == (pick_state_vec != '0));
   endproperty
   assert property (p_one_in_issue)
   else $error("awl_ingress: issue register and entry states disagree");
 
   property p_issue_entry;
-    @(posedge i_clk) disable iff (!i_rst_n) issue_valid_r |-> pick_state_vec[issue_idx_r];
+    @(posedge i_clk) disable iff (!i_rst_n) issue_pending |-> pick_state_vec[issue_idx];
   endproperty
   assert property (p_issue_entry)
   else $error("awl_ingress: issue register names the wrong entry");
-
-  property p_no_credit_before_run;
-    @(posedge i_clk) disable iff (!i_rst_n) (crd_r != '0) |-> $past(
-        run_r
-    );
-  endproperty
-  assert property (p_no_credit_before_run)
-  else $error("awl_ingress: credit returned before initialization ended");
 
   // Issue rules, checked against a separate record of returns and a direct compare of lines
   localparam logic [ENTRIES-1:0] MASK_REQUEST = MASK_RD | MASK_WB | MASK_ST;
@@ -1083,7 +620,7 @@ module awl_ingress
   logic               check_request;
   logic               check_alloc;
 
-  assign check_issued = o_issue_valid ? (ENTRIES'(1) << issue_idx_r) : '0;
+  assign check_issued = o_issue_valid ? (ENTRIES'(1) << issue_idx) : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -1098,13 +635,13 @@ module awl_ingress
   end
 
   for (genvar j = 0; j < ENTRIES; j++) begin : g_rule_check
-    assign check_line_ahead[j] = check_line_wait_r[j] && older[issue_idx_r][j] &&
+    assign check_line_ahead[j] = check_line_wait_r[j] && older[issue_idx][j] &&
         (entry_op[j].line == o_issue_op.line);
-    assign check_set_ahead[j] = check_set_wait_r[j] && older[issue_idx_r][j] &&
+    assign check_set_ahead[j] = check_set_wait_r[j] && older[issue_idx][j] &&
         (entry_op[j].line[SET_W-1:0] == o_issue_op.line[SET_W-1:0]);
   end
 
-  assign check_request = MASK_REQUEST[issue_idx_r];
+  assign check_request = MASK_REQUEST[issue_idx];
   assign check_alloc = (o_issue_op.op == OP_READ) || ((o_issue_op.op == OP_WRITE_FULL) &&
                                                       ((o_issue_op.cls != CLS_ST) ||
                                                        o_issue_op.stash));
@@ -1130,8 +667,6 @@ module awl_ingress
   assert property (p_waiter_record)
   else $error("awl_ingress: entry wait flags disagree with the record of returns");
 
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) issue_valid_r && issue_hold &&
-                  !issue_stall);
 `endif
 
 endmodule

@@ -119,31 +119,52 @@ module awl_tagpipe_decide
   logic       [WAYS-1:0]      kill;
   logic       [WAYS-1:0]      held;
   logic                       way_in_range;
+  logic                       trk_taken;
+  logic                       wb_taken;
+  logic                       line_in_wb;
 
-  always_comb begin
-    fwd_row = i_row;
-    fwd_tier = i_tier;
-    fwd_perr_tag = i_perr_tag;
-    fwd_perr_state = i_perr_state;
-    kill = '0;
-    held = i_held;
-    way_in_range = i_way_in_range;
-    for (int k = HIST - 1; k >= 0; k--) begin
-      if (i_win_sel[k]) begin
-        fwd_row = i_win_row[k];
-        fwd_tier = i_win_tier[k];
-        fwd_perr_tag = i_win_perr_tag[k];
-        fwd_perr_state = i_win_perr_state[k];
-        kill = kill | i_win_kill[k];
-        if (i_win_held[k]) begin
-          held[i_win_alloc_way[k][WAY_W-1:0]] = 1'b1;
-        end
-        if (i_win_alloc[k] && (i_win_alloc_way[k] == i_op.way)) begin
-          way_in_range = i_win_in_range[k];
-        end
-      end
-    end
-  end
+  awl_tagpipe_fwd #(
+      .WAYS      (WAYS),
+      .SET_W     (SET_W),
+      .TRACKERS  (TRACKERS),
+      .WB_ENTRIES(WB_ENTRIES),
+      .HIST      (HIST)
+  ) u_fwd (
+      .i_op            (i_op),
+      .i_row           (i_row),
+      .i_tier          (i_tier),
+      .i_perr_tag      (i_perr_tag),
+      .i_perr_state    (i_perr_state),
+      .i_held          (i_held),
+      .i_way_in_range  (i_way_in_range),
+      .i_trk_idx       (i_trk_idx[$clog2(TRACKERS)-1:0]),
+      .i_wb_idx        (i_wb_idx[$clog2(WB_ENTRIES)-1:0]),
+      .i_win_sel       (i_win_sel),
+      .i_win_row       (i_win_row),
+      .i_win_tier      (i_win_tier),
+      .i_win_perr_tag  (i_win_perr_tag),
+      .i_win_perr_state(i_win_perr_state),
+      .i_win_kill      (i_win_kill),
+      .i_win_alloc     (i_win_alloc),
+      .i_win_alloc_way (i_win_alloc_way),
+      .i_win_held      (i_win_held),
+      .i_win_in_range  (i_win_in_range),
+      .i_win_trk_take  (i_win_trk_take),
+      .i_win_trk       (i_win_trk),
+      .i_win_wb_take   (i_win_wb_take),
+      .i_win_wb        (i_win_wb),
+      .i_win_wb_line   (i_win_wb_line),
+      .o_row           (fwd_row),
+      .o_tier          (fwd_tier),
+      .o_perr_tag      (fwd_perr_tag),
+      .o_perr_state    (fwd_perr_state),
+      .o_kill          (kill),
+      .o_held          (held),
+      .o_way_in_range  (way_in_range),
+      .o_trk_taken     (trk_taken),
+      .o_wb_taken      (wb_taken),
+      .o_line_in_wb    (line_in_wb)
+  );
 
   // PER-WAY STATE
   logic [WAYS-1:0]      bad;
@@ -238,8 +259,6 @@ module awl_tagpipe_decide
   logic             is_inval;
   logic             is_maint;
   logic             is_fill_err;
-  logic             trk_taken;
-  logic             wb_taken;
   logic             repair;
   logic             rd_trk;
   logic             rd_hit;
@@ -280,34 +299,6 @@ module awl_tagpipe_decide
   assign is_inval = (i_op.op == OP_INVALIDATE);
   assign is_maint = is_clean || is_inval;
   assign is_fill_err = (i_op.op == OP_FILL_ERR);
-
-  // Search results are two cycles old here. A tracker or entry taken by a commit after the search
-  // (P4 to P6) is no longer the one that the search found, so the merge or forward is replayed.
-  always_comb begin
-    trk_taken = 1'b0;
-    wb_taken  = 1'b0;
-    for (int k = 0; k < HIST; k++) begin
-      if (i_win_trk_take[k] && (i_win_trk[k] == i_trk_idx[$clog2(TRACKERS)-1:0])) begin
-        trk_taken = 1'b1;
-      end
-      if (i_win_wb_take[k] && (i_win_wb[k] == i_wb_idx[$clog2(WB_ENTRIES)-1:0])) begin
-        wb_taken = 1'b1;
-      end
-    end
-  end
-
-  // A commit after the search that wrote this very line back (a victim or a clean of the same
-  // set) left an entry that the search could not see, so the line counts as busy.
-  logic line_in_wb;
-
-  always_comb begin
-    line_in_wb = 1'b0;
-    for (int k = 0; k < HIST; k++) begin
-      if (i_win_wb_take[k] && (i_win_wb_line[k] == i_op.line)) begin
-        line_in_wb = 1'b1;
-      end
-    end
-  end
 
   // A tag hit on a line that has an open tracker is a pending miss, so the tracker is checked first.
   assign rd_trk = is_read && i_trk_hit;

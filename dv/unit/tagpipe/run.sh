@@ -19,6 +19,7 @@ sources=(
   rtl/awl_tagpipe_keys.sv
   rtl/awl_tagpipe_wbuf.sv
   rtl/awl_tagpipe_resv.sv
+  rtl/awl_tagpipe_fwd.sv
   rtl/awl_tagpipe_decide.sv
   rtl/awl_tagpipe.sv
   dv/unit/tagpipe/awl_tagpipe_tb.sv
