@@ -61,7 +61,9 @@ Tag banks
 =========
 
 Each bank is an ``awl_ram_sp`` of ``SETS / 4`` rows (two rows at ``SETS = 4``) holding the whole
-row of a set, ``WAYS x (TAG_W + 11)`` bits. In one cycle a bank is read, or written, or idle.
+row of a set, ``tag_row_w(WAYS, SET_W)`` bits. The package functions ``tag_entry_w`` and
+``tag_row_w`` give the widths of a way and of a row, and a way holds ``TAG_STATE_W`` (11) state
+bits after its tag. In one cycle a bank is read, or written, or idle.
 
 Row writes come from P4 and go through the bank's row write buffer, which holds two rows:
 

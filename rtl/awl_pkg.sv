@@ -229,6 +229,23 @@ package awl_pkg;
     logic                      err;
   } fill_cmd_t;
 
+  // TAG ROW FORMAT
+  // A way holds its tag, valid, dirty, owner, RRPV, tag parity and state parity, and a row holds
+  // every way of one set.
+  localparam int TAG_STATE_W = 1 + 1 + PID_W + 2 + 1 + 1;
+
+  function automatic int tag_w(input int set_w);
+    return LINE_W - set_w;
+  endfunction
+
+  function automatic int tag_entry_w(input int set_w);
+    return tag_w(set_w) + TAG_STATE_W;
+  endfunction
+
+  function automatic int tag_row_w(input int ways, input int set_w);
+    return ways * tag_entry_w(set_w);
+  endfunction
+
   // HELPERS
   function automatic logic [TAG_BANK_W-1:0] tag_bank_of(input logic [SET_IDX_W-1:0] set,
                                                         input int set_w);

@@ -57,9 +57,8 @@ module awl_tagpipe
 );
 
   localparam int SET_W = $clog2(SETS);
-  localparam int TAG_W = LINE_W - SET_W;
-  localparam int ENTRY_W = TAG_W + 11;
-  localparam int ROW_W = WAYS * ENTRY_W;
+  localparam int ENTRY_W = tag_entry_w(SET_W);
+  localparam int ROW_W = tag_row_w(WAYS, SET_W);
   localparam int ROWS = SETS / TAG_BANKS;
   localparam int RAM_DEPTH = (ROWS > 1) ? ROWS : 2;
   localparam int ROW_AW = $clog2(RAM_DEPTH);

@@ -19,7 +19,7 @@ module awl_tagpipe_decide
     input logic                      i_over_quota,
 
     // RAW ROW AND ITS KEYS
-    input logic [WAYS*(LINE_W-SET_W+11)-1:0]      i_row,
+    input logic [tag_row_w(WAYS, SET_W)-1:0]      i_row,
     input logic [                  WAYS-1:0]      i_match,
     input logic [                  WAYS-1:0]      i_perr_tag,
     input logic [                  WAYS-1:0]      i_perr_state,
@@ -41,7 +41,7 @@ module awl_tagpipe_decide
 
     // FORWARDING WINDOW, NEWEST FIRST
     input logic [HIST-1:0]                                  i_win_sel,
-    input logic [HIST-1:0][WAYS*(LINE_W-SET_W+11)-1:0]      i_win_row,
+    input logic [HIST-1:0][tag_row_w(WAYS, SET_W)-1:0]      i_win_row,
     input logic [HIST-1:0][                  WAYS-1:0][1:0] i_win_tier,
     input logic [HIST-1:0][                  WAYS-1:0]      i_win_perr_tag,
     input logic [HIST-1:0][                  WAYS-1:0]      i_win_perr_state,
@@ -67,7 +67,7 @@ module awl_tagpipe_decide
 
     // DECISION
     output commit_t                                   o_commit,
-    output logic    [WAYS*(LINE_W-SET_W+11)-1:0]      o_row,
+    output logic    [tag_row_w(WAYS, SET_W)-1:0]      o_row,
     output logic                                      o_row_changed,
     output logic    [                  WAYS-1:0]      o_way_changed,
     output logic    [                  WAYS-1:0][1:0] o_tier,
@@ -85,10 +85,10 @@ module awl_tagpipe_decide
     output logic                                      o_par_inexact,
     output logic                                      o_inj_done,
     output logic    [                  WAYS-1:0]      o_cand,
-    output logic    [WAYS*(LINE_W-SET_W+11)-1:0]      o_fwd_row
+    output logic    [tag_row_w(WAYS, SET_W)-1:0]      o_fwd_row
 );
 
-  localparam int TAG_W = LINE_W - SET_W;
+  localparam int TAG_W = tag_w(SET_W);
   localparam int WAY_W = (WAYS > 1) ? $clog2(WAYS) : 1;
 
   typedef struct packed {

@@ -7,7 +7,7 @@ module awl_tagpipe_fwd
     parameter int TRACKERS = 64,
     parameter int WB_ENTRIES = 16,
     parameter int HIST = 3,
-    localparam int ROW_W = WAYS * (LINE_W - SET_W + 11)
+    localparam int ROW_W = tag_row_w(WAYS, SET_W)
 ) (
     // OPERATION, ITS ROW AND SEARCH
     // Only the line and the way of the operation are read.

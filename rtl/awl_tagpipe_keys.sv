@@ -5,7 +5,7 @@ module awl_tagpipe_keys
     parameter int WAYS  = 16,
     parameter int SET_W = 11
 ) (
-    input  logic [WAYS*(LINE_W-SET_W+11)-1:0]      i_row,
+    input  logic [tag_row_w(WAYS, SET_W)-1:0]      i_row,
     input  logic [                LINE_W-1:0]      i_line,
     input  logic [                 PID_W-1:0]      i_pid,
     input  logic [             WAY_IDX_W-1:0]      i_way,
@@ -23,7 +23,7 @@ module awl_tagpipe_keys
     output logic                                   o_tag_parity
 );
 
-  localparam int TAG_W = LINE_W - SET_W;
+  localparam int TAG_W = tag_w(SET_W);
 
   typedef struct packed {
     logic [TAG_W-1:0] tag;

@@ -11,8 +11,8 @@ module awl_tagpipe_tb
 );
 
   localparam int SET_W = $clog2(SETS);
-  localparam int TAG_W = LINE_W - SET_W;
-  localparam int ENTRY_W = TAG_W + 11;
+  localparam int TAG_W = tag_w(SET_W);
+  localparam int ENTRY_W = tag_entry_w(SET_W);
   localparam int ISSUE_WINDOW = 16;  // ingress entries visible to the issue emulation
   localparam int MAX_ERRORS = 20;
 
