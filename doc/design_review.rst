@@ -141,8 +141,11 @@ where the table says otherwise.
        want of an entry then loses every freed entry to younger partial writes until the write's
        line is filled from memory.
      - starvation, bounded by the memory latency
-     - Not fixed. One reservation per waiter passed the message model at a smaller size.
-     - protocol model ``cex_single_reservation``; listed in the known issues
+     - Every request returned for a pool holds its own reservation until it commits. Free members
+       are kept for the holders in age order, a request without a reservation needs more free
+       members than there are holders, and the return that gives a reservation replays at once.
+     - test ``cex_single_reservation`` and the tag pipeline unit testbench. The message model
+       still has one reservation per pool.
    * - T1
      - ``RREADY`` computed from ``RID`` in the same cycle fails setup by 9 ps between the input and
        output delays of the memory port.

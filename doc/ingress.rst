@@ -374,3 +374,19 @@ With the line and set rules in place we ran these top-level tests, which all pas
 The cover points were hit in ``p1_line_sleeper``, ``p2_set_sleeper``, ``cex_line_order``,
 ``cex_set_order`` and ``random_traffic`` (seed 1). The issue dropped by the hold check was seen in
 all of them except the two ``cex`` tests.
+
+After the change to one reservation per waiter and the split into the present modules, we ran
+these tests again with ``dv/run_tests.sh``, with the testbench C++ built at ``-O0``
+(``TB_CXX_OPT``), and all passed:
+
+- at the small size, ``cex_reserve``, ``cex_reserve_counts_p4``, ``cex_single_reservation``,
+  ``cex_wake_from_issue``, ``cex_line_order``, ``cex_set_order``, ``cex_class_order``,
+  ``p1_line_sleeper``, ``p2_set_sleeper``, ``review_part_full_wb_full``,
+  ``corner_last_resource``, ``corner_credit_cycling``, ``credits_classes``, ``arb_weights``,
+  ``random_traffic`` (seeds 1 to 4), ``reset_mid_traffic`` (seeds 1 and 2) and ``smoke_paths``;
+- at full size, ``smoke_paths``.
+
+In ``cex_single_reservation`` the read was returned twice for the write-back pool, lost no replay
+to a younger request, and was answered in cycle 234, while the fill that the holding write waited
+for came back in cycle 2150. The full-size ``corner_set_all_held`` and the performance tests were
+not run again, and the cover points were not read from this run.

@@ -213,8 +213,10 @@ other units: trackers that seal and close after random delays and sometimes fail
 (which sends ``OP_FILL_ERR``), write-back entries with random B and forward delays, data bank
 queues that drain at random, a constant partition table and constant partition flags. The issue
 emulation follows the issue rules of ``awl_ingress``, prefers banks that are not busy among 16
-waiting entries, never issues to a stalled bank, and raises the reservations as ``awl_ingress``
-does.
+waiting entries, never issues to a stalled bank, and keeps the reservations as ``awl_ingress``
+does: every operation returned for want of a tracker or write-back entry holds one until it
+commits, and each issue carries its holder bits and ranks, with the holder counts one cycle after
+each change.
 
 A reference model of the tag array, written from the specification, computes the expected commit
 record of every operation from the rows of all earlier commits and the inputs that the operation
@@ -253,8 +255,9 @@ data bank issue rule of ``awl_ingress`` is therefore not applied.
 Results
 -------
 
-We ran ``dv/unit/tagpipe/run.sh`` with seed 1. All 78 tests passed: 24 in each of ``small``,
-``wide`` and ``formal_size``, and 6 in ``full``.
+We ran ``dv/unit/tagpipe/run.sh`` with seed 1 on the RTL with one reservation per waiter. All 78
+tests passed: 24 in each of ``small``, ``wide`` and ``formal_size``, and 6 in ``full``. The lookup
+rates and counts below did not change with that rule.
 
 .. list-table::
    :header-rows: 1
