@@ -384,9 +384,17 @@ these tests again with ``dv/run_tests.sh``, with the testbench C++ built at ``-O
   ``p1_line_sleeper``, ``p2_set_sleeper``, ``review_part_full_wb_full``,
   ``corner_last_resource``, ``corner_credit_cycling``, ``credits_classes``, ``arb_weights``,
   ``random_traffic`` (seeds 1 to 4), ``reset_mid_traffic`` (seeds 1 and 2) and ``smoke_paths``;
-- at full size, ``smoke_paths``.
+- at full size, ``smoke_paths``, ``corner_set_all_held``, ``perf_read_hits``,
+  ``perf_stream_miss`` and ``perf_isolation`` (C++ at ``-O1``).
 
 In ``cex_single_reservation`` the read was returned twice for the write-back pool, lost no replay
 to a younger request, and was answered in cycle 234, while the fill that the holding write waited
-for came back in cycle 2150. The full-size ``corner_set_all_held`` and the performance tests were
-not run again, and the cover points were not read from this run.
+for came back in cycle 2150. The cover points were not read from these runs.
+
+``perf_stream_miss`` fell from 0.485 lines per cycle on the RTL before this change to 0.419 (seed
+1, same build options), which still meets the target of 0.40 but with little margin.
+``perf_read_hits`` gave 0.500 and ``perf_isolation`` a hit rate of 1.0003 against 1.0000 alone.
+We expect the loss to come from holders that are refused although a member is free. The rank of a
+holder is counted at issue, so an older holder that commits in P4 or P5 is still in it, and its
+take is counted a second time in P3. Counting the rank in the cycle before P3, without the entries
+then in P3 and P4, would remove both. This has not been tried.
