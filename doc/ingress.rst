@@ -3,7 +3,7 @@ awl_ingress unit note
 =======================
 
 The ingress unit holds every request from its acceptance until the tag pipeline has finished with
-it, and issues at most one operation per cycle into P0. It is built from five modules:
+it, and issues at most one operation per cycle into P0. It is built from these modules:
 
 .. list-table::
    :header-rows: 1
@@ -11,13 +11,25 @@ it, and issues at most one operation per cycle into P0. It is built from five mo
    * - Module
      - Contents
    * - ``awl_ingress``
-     - port decode, misroute check, pipeline shadow, age order, answers, credits, reservations
+     - run enable, write data buffers and slot reads, pick result, issue rule checks
+   * - ``awl_ingress_accept``
+     - port decode, misroute check, entry allocation and the same-line predecessor at accept
+   * - ``awl_ingress_entries``
+     - every header entry, the age matrix, the commit and release decode, line and set holds
    * - ``awl_ingress_entry``
      - one header entry: its operation, its state from accept to free, and its eligibility
    * - ``awl_ingress_order``
      - line and set match between request entries, and the hold behind older returned entries
    * - ``awl_ingress_pick``
      - class priority, weighted round robin and the order within a class
+   * - ``awl_ingress_issue``
+     - issue register, shadow of the operations in P1 to P4, data bank room
+   * - ``awl_ingress_resv``
+     - reserved counts of the tracker and write-back pools, and the rank of the issued entry
+   * - ``awl_ingress_answer``
+     - error response and completion registers, misroute log
+   * - ``awl_ingress_credit``
+     - credits owed and returned per class
    * - ``awl_ingress_wdata``
      - line data buffer of one write class, filled in request order
 
@@ -209,9 +221,29 @@ Events are recorded from the cycle of issue until the return, and an event in th
 counts too, so an entry whose event came while its operation was in the pipeline wakes at once.
 Every sleeper of a reason wakes on one event, and those that again find no resource sleep again.
 
-``o_resv_trk_*`` names the oldest entry that has been returned with ``RET_TRK_FULL`` and has not
-yet committed, and ``o_resv_wb_*`` the same for ``RET_WB_FULL``. A reservation is held until its
-entry commits, whatever that entry's later returns.
+Reservations
+------------
+
+Each entry keeps a tracker and a write-back reservation bit. A return with ``RET_TRK_FULL``
+(``RET_WB_FULL``) sets the bit, and the commit of the entry clears it, so an entry in FREE never
+holds one. ``awl_ingress_resv`` keeps the number of holders of each pool in a register that
+counts up on a return that sets a bit and down on a commit that clears one. It drives the two
+counts on ``o_resv_trk_count`` and ``o_resv_wb_count``.
+
+With each issue it sends ``o_issue_resv``: the two bits of the issued entry and, for each pool, the
+number of holders that are older than it in the age matrix. The rank is counted from the issue
+register in the issue cycle, one AND and one population count over all entries, so it costs the
+pick nothing.
+
+Two wake rules come with the reservations:
+
+- a return that sets a bit puts the entry back to READY at once, like ``RET_REPLAY``. The pool
+  may have had free members that were all kept for holders, and then no event need follow;
+- a commit that clears a bit without taking a member of that pool (``trk_alloc`` or ``wb_alloc``
+  low) counts as an event of that pool for every sleeper, because a younger holder may have been
+  refused for that reservation alone.
+
+``RESV_CNT_W`` is seven bits, enough for every entry of all five classes at the largest credits.
 
 Answers and errors
 ==================
@@ -285,19 +317,29 @@ Assertions
    * - Module
      - Checks
    * - ``awl_ingress``
-     - a request always finds a free entry of its class; owed credits plus entries in use never
-       exceed the class size; no issue to a stalled tag bank; no two operations to one line in P0
-       to P4 (maintenance excepted); no RD, WB or ST issue while an older entry of its line waits
-       after ``RET_LINE_BUSY``; no issue that may allocate while an older entry of its set waits
-       after ``RET_SET_FULL``; the wait flags of the entries equal a separate record of returns
-       and issues, against which the two rules are checked with a direct compare of lines; error
-       response and both completions stay stable until taken;
-       maintenance and internal operations stay valid and stable until taken; a commit names an
-       entry in PIPE; a slot release names a committed write that waits for one; write data only
-       for entries in DATA; the issue register and the entry in PICK agree; a reservation never
-       names a free entry; no credit before initialization has ended
+     - no RD, WB or ST issue while an older entry of its line waits after ``RET_LINE_BUSY``; no
+       issue that may allocate while an older entry of its set waits after ``RET_SET_FULL``; the
+       wait flags of the entries equal a separate record of returns and issues, against which the
+       two rules are checked with a direct compare of lines; the issue register and the entry in
+       PICK agree
+   * - ``awl_ingress_accept``
+     - a request always finds a free entry of its class; maintenance and internal operations stay
+       valid and stable until taken
+   * - ``awl_ingress_entries``
+     - a commit names an entry in PIPE; a slot release names a committed write that waits for
+       one; write data only for entries in DATA
+   * - ``awl_ingress_issue``
+     - no issue to a stalled tag bank; no two operations to one line in P0 to P4 (maintenance
+       excepted)
+   * - ``awl_ingress_answer``
+     - error response and both completions stay stable until taken
+   * - ``awl_ingress_credit``
+     - owed credits plus entries in use never exceed the class size; no credit before
+       initialization has ended
    * - ``awl_ingress_entry``
      - starvation bound
+   * - ``awl_ingress_resv``
+     - no free entry holds a reservation; each reserved count equals the number of its holders
    * - ``awl_ingress_order``
      - at most one entry accepted per port and cycle
    * - ``awl_ingress_pick``
@@ -308,7 +350,8 @@ Assertions
        only for a waiting write
 
 Two cover points show that the rules were exercised: a READY entry that is held
-(``awl_ingress_entry``), and an issue dropped by the hold check alone (``awl_ingress``).
+(``awl_ingress_entry``), and an issue dropped by the hold check alone (``awl_ingress_issue``).
+Two more show a pool with more than one holder (``awl_ingress_resv``).
 
 Verification status
 ===================
@@ -331,6 +374,30 @@ With the line and set rules in place we ran these top-level tests, which all pas
 The cover points were hit in ``p1_line_sleeper``, ``p2_set_sleeper``, ``cex_line_order``,
 ``cex_set_order`` and ``random_traffic`` (seed 1). The issue dropped by the hold check was seen in
 all of them except the two ``cex`` tests.
+
+After the change to one reservation per waiter and the split into the present modules, we ran
+these tests again with ``dv/run_tests.sh``, with the testbench C++ built at ``-O0``
+(``TB_CXX_OPT``), and all passed:
+
+- at the small size, ``cex_reserve``, ``cex_reserve_counts_p4``, ``cex_single_reservation``,
+  ``cex_wake_from_issue``, ``cex_line_order``, ``cex_set_order``, ``cex_class_order``,
+  ``p1_line_sleeper``, ``p2_set_sleeper``, ``review_part_full_wb_full``,
+  ``corner_last_resource``, ``corner_credit_cycling``, ``credits_classes``, ``arb_weights``,
+  ``random_traffic`` (seeds 1 to 4), ``reset_mid_traffic`` (seeds 1 and 2) and ``smoke_paths``;
+- at full size, ``smoke_paths``, ``corner_set_all_held``, ``perf_read_hits``,
+  ``perf_stream_miss`` and ``perf_isolation`` (C++ at ``-O1``).
+
+In ``cex_single_reservation`` the read was returned twice for the write-back pool, lost no replay
+to a younger request, and was answered in cycle 234, while the fill that the holding write waited
+for came back in cycle 2150. The cover points were not read from these runs.
+
+``perf_stream_miss`` fell from 0.485 lines per cycle on the RTL before this change to 0.419 (seed
+1, same build options), which still meets the target of 0.40 but with little margin.
+``perf_read_hits`` gave 0.500 and ``perf_isolation`` a hit rate of 1.0003 against 1.0000 alone.
+We expect the loss to come from holders that are refused although a member is free. The rank of a
+holder is counted at issue, so an older holder that commits in P4 or P5 is still in it, and its
+take is counted a second time in P3. Counting the rank in the cycle before P3, without the entries
+then in P3 and P4, would remove both. This has not been tried.
 
 Write data in RAM
 =================

@@ -46,7 +46,12 @@ The pipeline never stalls. An operation issued in cycle ``c`` commits in cycle `
    * - ``awl_tagpipe_keys.sv``
      - P2 per-way compare, parity and tier
    * - ``awl_tagpipe_decide.sv``
-     - P3 forwarding, decision and new row
+     - P3 outcome, victim, new row and commit record
+   * - ``awl_tagpipe_fwd.sv``
+     - P3 forwarding of the newest same-set row, held ways and the window checks of the search
+   * - ``awl_tagpipe_resv.sv``
+     - P3 choice of a free tracker and write-back entry, reservation check, free counts
+       registered in P2
    * - ``awl_tagpipe_pick.sv``
      - maximum of the candidate scores, lowest way on a tie, as a balanced tree
    * - ``awl_tagpipe_first.sv``
@@ -56,7 +61,9 @@ Tag banks
 =========
 
 Each bank is an ``awl_ram_sp`` of ``SETS / 4`` rows (two rows at ``SETS = 4``) holding the whole
-row of a set, ``WAYS x (TAG_W + 11)`` bits. In one cycle a bank is read, or written, or idle.
+row of a set, ``tag_row_w(WAYS, SET_W)`` bits. The package functions ``tag_entry_w`` and
+``tag_row_w`` give the widths of a way and of a row, and a way holds ``TAG_STATE_W`` (11) state
+bits after its tag. In one cycle a bank is read, or written, or idle.
 
 Row writes come from P4 and go through the bank's row write buffer, which holds two rows:
 
@@ -132,8 +139,24 @@ Reservation
 -----------
 
 The lowest free tracker and write-back entry are taken from ``i_trk_free`` and ``i_wb_free`` less
-the one that P4 takes. A reservation held by another entry makes the operation need two free. Bank
-slots are counted per data bank from ``i_bank_q_free`` less the commands of the P4 commit to the
+the one that P4 takes. Whether the operation may take it follows the reservation rule of the slice
+interface document, with counts that are registered one cycle ahead so that P3 holds no population
+count:
+
+- ``avail`` is the number of free members in the cycle before P3, less one when the operation
+  then in P4 took a member;
+- ``need`` is the number of older holders (``i_issue_resv.trk_rank``) when the operation holds a
+  reservation of the pool, and ``i_resv_trk_count`` of the P3 cycle otherwise, plus one when the
+  operation in P4 takes a member;
+- the member may be taken when one is free after the P4 take and ``avail > need``.
+
+The write-back pool is checked the same way. A holder in P4 that takes its member is counted both
+in ``need`` and as a take for that one cycle, and a member freed in the cycle before P3 is not
+counted. Both only delay the operation. The reservation bits and ranks travel with the operation
+from P0 to P3. They cannot change meanwhile, because a reservation is taken and dropped only by a
+commit of its own entry.
+
+Bank slots are counted per data bank from ``i_bank_q_free`` less the commands of the P4 commit to the
 same bank. These commands take a slot each: ``bank_rd_wb``, ``bank_rd_rsp``, ``bank_wr_full``,
 ``bank_wr_part`` and ``wb_fwd``. An operation needs at most two.
 
@@ -190,8 +213,10 @@ other units: trackers that seal and close after random delays and sometimes fail
 (which sends ``OP_FILL_ERR``), write-back entries with random B and forward delays, data bank
 queues that drain at random, a constant partition table and constant partition flags. The issue
 emulation follows the issue rules of ``awl_ingress``, prefers banks that are not busy among 16
-waiting entries, never issues to a stalled bank, and raises the reservations as ``awl_ingress``
-does.
+waiting entries, never issues to a stalled bank, and keeps the reservations as ``awl_ingress``
+does: every operation returned for want of a tracker or write-back entry holds one until it
+commits, and each issue carries its holder bits and ranks, with the holder counts one cycle after
+each change.
 
 A reference model of the tag array, written from the specification, computes the expected commit
 record of every operation from the rows of all earlier commits and the inputs that the operation
@@ -230,8 +255,9 @@ data bank issue rule of ``awl_ingress`` is therefore not applied.
 Results
 -------
 
-We ran ``dv/unit/tagpipe/run.sh`` with seed 1. All 78 tests passed: 24 in each of ``small``,
-``wide`` and ``formal_size``, and 6 in ``full``.
+We ran ``dv/unit/tagpipe/run.sh`` with seed 1 on the RTL with one reservation per waiter. All 78
+tests passed: 24 in each of ``small``, ``wide`` and ``formal_size``, and 6 in ``full``. The lookup
+rates and counts below did not change with that rule.
 
 .. list-table::
    :header-rows: 1

@@ -51,6 +51,7 @@ package awl_pkg;
   localparam int MT_DEPTH = 4;  // maintenance header entries
   localparam int IN_DEPTH = 4;  // internal header entries
   localparam int WEIGHT_W = 4;
+  localparam int RESV_CNT_W = SLOT_W + 3;  // reservations of one pool, at most every header entry
 
   // AXI
   localparam int AXI_ID_W = 4;
@@ -127,6 +128,14 @@ package awl_pkg;
   } wb_kind_e;
 
   // PARTITION TABLE ENTRY
+  // Reservations of an issued operation: held or not, and the number of older holders
+  typedef struct packed {
+    logic                  trk;
+    logic                  wb;
+    logic [RESV_CNT_W-1:0] trk_rank;
+    logic [RESV_CNT_W-1:0] wb_rank;
+  } resv_hold_t;
+
   typedef struct packed {
     logic [MAX_WAYS-1:0] way_mask;
     logic [OCC_W-1:0]    min_lines;
@@ -219,6 +228,23 @@ package awl_pkg;
     reader_t [MAX_READERS-1:0] reader;
     logic                      err;
   } fill_cmd_t;
+
+  // TAG ROW FORMAT
+  // A way holds its tag, valid, dirty, owner, RRPV, tag parity and state parity, and a row holds
+  // every way of one set.
+  localparam int TAG_STATE_W = 1 + 1 + PID_W + 2 + 1 + 1;
+
+  function automatic int tag_w(input int set_w);
+    return LINE_W - set_w;
+  endfunction
+
+  function automatic int tag_entry_w(input int set_w);
+    return tag_w(set_w) + TAG_STATE_W;
+  endfunction
+
+  function automatic int tag_row_w(input int ways, input int set_w);
+    return ways * tag_entry_w(set_w);
+  endfunction
 
   // HELPERS
   function automatic logic [TAG_BANK_W-1:0] tag_bank_of(input logic [SET_IDX_W-1:0] set,

@@ -19,7 +19,7 @@ module awl_tagpipe_decide
     input logic                      i_over_quota,
 
     // RAW ROW AND ITS KEYS
-    input logic [WAYS*(LINE_W-SET_W+11)-1:0]      i_row,
+    input logic [tag_row_w(WAYS, SET_W)-1:0]      i_row,
     input logic [                  WAYS-1:0]      i_match,
     input logic [                  WAYS-1:0]      i_perr_tag,
     input logic [                  WAYS-1:0]      i_perr_state,
@@ -41,7 +41,7 @@ module awl_tagpipe_decide
 
     // FORWARDING WINDOW, NEWEST FIRST
     input logic [HIST-1:0]                                  i_win_sel,
-    input logic [HIST-1:0][WAYS*(LINE_W-SET_W+11)-1:0]      i_win_row,
+    input logic [HIST-1:0][tag_row_w(WAYS, SET_W)-1:0]      i_win_row,
     input logic [HIST-1:0][                  WAYS-1:0][1:0] i_win_tier,
     input logic [HIST-1:0][                  WAYS-1:0]      i_win_perr_tag,
     input logic [HIST-1:0][                  WAYS-1:0]      i_win_perr_state,
@@ -57,21 +57,17 @@ module awl_tagpipe_decide
     input logic [HIST-1:0][                LINE_W-1:0]      i_win_wb_line,
 
     // RESOURCES, LESS WHAT P4 TAKES
-    input logic                          i_p4_trk_take,
-    input logic [  $clog2(TRACKERS)-1:0] i_p4_trk,
-    input logic                          i_p4_wb_take,
-    input logic [$clog2(WB_ENTRIES)-1:0] i_p4_wb,
+    input logic                          i_trk_ok,
+    input logic [  $clog2(TRACKERS)-1:0] i_trk_new,
+    input logic                          i_wb_ok,
+    input logic [$clog2(WB_ENTRIES)-1:0] i_wb_new,
     input logic [                   1:0] i_p4_bank_cmds,
-    input logic [          TRACKERS-1:0] i_trk_free,
-    input logic [        WB_ENTRIES-1:0] i_wb_free,
     input logic [      BANK_Q_CNT_W-1:0] i_bank_free,
-    input logic                          i_resv_trk_other,
-    input logic                          i_resv_wb_other,
     input logic                          i_inj,
 
     // DECISION
     output commit_t                                   o_commit,
-    output logic    [WAYS*(LINE_W-SET_W+11)-1:0]      o_row,
+    output logic    [tag_row_w(WAYS, SET_W)-1:0]      o_row,
     output logic                                      o_row_changed,
     output logic    [                  WAYS-1:0]      o_way_changed,
     output logic    [                  WAYS-1:0][1:0] o_tier,
@@ -89,10 +85,10 @@ module awl_tagpipe_decide
     output logic                                      o_par_inexact,
     output logic                                      o_inj_done,
     output logic    [                  WAYS-1:0]      o_cand,
-    output logic    [WAYS*(LINE_W-SET_W+11)-1:0]      o_fwd_row
+    output logic    [tag_row_w(WAYS, SET_W)-1:0]      o_fwd_row
 );
 
-  localparam int TAG_W = LINE_W - SET_W;
+  localparam int TAG_W = tag_w(SET_W);
   localparam int WAY_W = (WAYS > 1) ? $clog2(WAYS) : 1;
 
   typedef struct packed {
@@ -123,31 +119,52 @@ module awl_tagpipe_decide
   logic       [WAYS-1:0]      kill;
   logic       [WAYS-1:0]      held;
   logic                       way_in_range;
+  logic                       trk_taken;
+  logic                       wb_taken;
+  logic                       line_in_wb;
 
-  always_comb begin
-    fwd_row = i_row;
-    fwd_tier = i_tier;
-    fwd_perr_tag = i_perr_tag;
-    fwd_perr_state = i_perr_state;
-    kill = '0;
-    held = i_held;
-    way_in_range = i_way_in_range;
-    for (int k = HIST - 1; k >= 0; k--) begin
-      if (i_win_sel[k]) begin
-        fwd_row = i_win_row[k];
-        fwd_tier = i_win_tier[k];
-        fwd_perr_tag = i_win_perr_tag[k];
-        fwd_perr_state = i_win_perr_state[k];
-        kill = kill | i_win_kill[k];
-        if (i_win_held[k]) begin
-          held[i_win_alloc_way[k][WAY_W-1:0]] = 1'b1;
-        end
-        if (i_win_alloc[k] && (i_win_alloc_way[k] == i_op.way)) begin
-          way_in_range = i_win_in_range[k];
-        end
-      end
-    end
-  end
+  awl_tagpipe_fwd #(
+      .WAYS      (WAYS),
+      .SET_W     (SET_W),
+      .TRACKERS  (TRACKERS),
+      .WB_ENTRIES(WB_ENTRIES),
+      .HIST      (HIST)
+  ) u_fwd (
+      .i_op            (i_op),
+      .i_row           (i_row),
+      .i_tier          (i_tier),
+      .i_perr_tag      (i_perr_tag),
+      .i_perr_state    (i_perr_state),
+      .i_held          (i_held),
+      .i_way_in_range  (i_way_in_range),
+      .i_trk_idx       (i_trk_idx[$clog2(TRACKERS)-1:0]),
+      .i_wb_idx        (i_wb_idx[$clog2(WB_ENTRIES)-1:0]),
+      .i_win_sel       (i_win_sel),
+      .i_win_row       (i_win_row),
+      .i_win_tier      (i_win_tier),
+      .i_win_perr_tag  (i_win_perr_tag),
+      .i_win_perr_state(i_win_perr_state),
+      .i_win_kill      (i_win_kill),
+      .i_win_alloc     (i_win_alloc),
+      .i_win_alloc_way (i_win_alloc_way),
+      .i_win_held      (i_win_held),
+      .i_win_in_range  (i_win_in_range),
+      .i_win_trk_take  (i_win_trk_take),
+      .i_win_trk       (i_win_trk),
+      .i_win_wb_take   (i_win_wb_take),
+      .i_win_wb        (i_win_wb),
+      .i_win_wb_line   (i_win_wb_line),
+      .o_row           (fwd_row),
+      .o_tier          (fwd_tier),
+      .o_perr_tag      (fwd_perr_tag),
+      .o_perr_state    (fwd_perr_state),
+      .o_kill          (kill),
+      .o_held          (held),
+      .o_way_in_range  (way_in_range),
+      .o_trk_taken     (trk_taken),
+      .o_wb_taken      (wb_taken),
+      .o_line_in_wb    (line_in_wb)
+  );
 
   // PER-WAY STATE
   logic [WAYS-1:0]      bad;
@@ -223,48 +240,15 @@ module awl_tagpipe_decide
   /* verilator lint_on PINCONNECTEMPTY */
 
   // FREE TRACKER AND WRITE-BACK ENTRY
-  logic [          TRACKERS-1:0] trk_pool;
-  logic [        WB_ENTRIES-1:0] wb_pool;
-  logic                          trk_any;
-  logic                          trk_two;
-  logic [  $clog2(TRACKERS)-1:0] trk_new;
-  logic                          wb_any;
-  logic                          wb_two;
-  logic [$clog2(WB_ENTRIES)-1:0] wb_new;
   logic                          trk_ok;
   logic                          wb_ok;
+  logic [  $clog2(TRACKERS)-1:0] trk_new;
+  logic [$clog2(WB_ENTRIES)-1:0] wb_new;
 
-  always_comb begin
-    trk_pool = i_trk_free;
-    wb_pool  = i_wb_free;
-    if (i_p4_trk_take) begin
-      trk_pool[i_p4_trk] = 1'b0;
-    end
-    if (i_p4_wb_take) begin
-      wb_pool[i_p4_wb] = 1'b0;
-    end
-  end
-
-  awl_tagpipe_first #(
-      .N(TRACKERS)
-  ) u_trk_first (
-      .i_vector(trk_pool),
-      .o_any   (trk_any),
-      .o_two   (trk_two),
-      .o_index (trk_new)
-  );
-
-  awl_tagpipe_first #(
-      .N(WB_ENTRIES)
-  ) u_wb_first (
-      .i_vector(wb_pool),
-      .o_any   (wb_any),
-      .o_two   (wb_two),
-      .o_index (wb_new)
-  );
-
-  assign trk_ok = i_resv_trk_other ? trk_two : trk_any;
-  assign wb_ok  = i_resv_wb_other ? wb_two : wb_any;
+  assign trk_ok  = i_trk_ok;
+  assign wb_ok   = i_wb_ok;
+  assign trk_new = i_trk_new;
+  assign wb_new  = i_wb_new;
 
   // OUTCOME
   logic             is_read;
@@ -275,8 +259,6 @@ module awl_tagpipe_decide
   logic             is_inval;
   logic             is_maint;
   logic             is_fill_err;
-  logic             trk_taken;
-  logic             wb_taken;
   logic             repair;
   logic             rd_trk;
   logic             rd_hit;
@@ -317,34 +299,6 @@ module awl_tagpipe_decide
   assign is_inval = (i_op.op == OP_INVALIDATE);
   assign is_maint = is_clean || is_inval;
   assign is_fill_err = (i_op.op == OP_FILL_ERR);
-
-  // Search results are two cycles old here. A tracker or entry taken by a commit after the search
-  // (P4 to P6) is no longer the one that the search found, so the merge or forward is replayed.
-  always_comb begin
-    trk_taken = 1'b0;
-    wb_taken  = 1'b0;
-    for (int k = 0; k < HIST; k++) begin
-      if (i_win_trk_take[k] && (i_win_trk[k] == i_trk_idx[$clog2(TRACKERS)-1:0])) begin
-        trk_taken = 1'b1;
-      end
-      if (i_win_wb_take[k] && (i_win_wb[k] == i_wb_idx[$clog2(WB_ENTRIES)-1:0])) begin
-        wb_taken = 1'b1;
-      end
-    end
-  end
-
-  // A commit after the search that wrote this very line back (a victim or a clean of the same
-  // set) left an entry that the search could not see, so the line counts as busy.
-  logic line_in_wb;
-
-  always_comb begin
-    line_in_wb = 1'b0;
-    for (int k = 0; k < HIST; k++) begin
-      if (i_win_wb_take[k] && (i_win_wb_line[k] == i_op.line)) begin
-        line_in_wb = 1'b1;
-      end
-    end
-  end
 
   // A tag hit on a line that has an open tracker is a pending miss, so the tracker is checked first.
   assign rd_trk = is_read && i_trk_hit;
