@@ -176,6 +176,11 @@ awl slice interface specification, unless the register map is named.
      - the testbench sends requests only with a credit, reuses no tag in flight, and frames write
        data in two beats after its request
      - Credits, Writes
+   * - maintenance bound
+     - no read of ``MAINT_STATUS`` shows ``BUSY`` later than the completion bound after the
+       command's start write, and a command not seen complete by the end of the test has not
+       passed the bound (see below)
+     - register map, Maintenance
 
 Timing windows
 ==============
@@ -206,6 +211,39 @@ its inputs. It accepts either outcome for a few cycles after a change, as follow
    * - quota margin
      - 6 lines
      - the bound stated by the specification
+
+Maintenance bound
+=================
+
+The register map derives the completion bound of a maintenance command. The checker computes it
+while each command runs, from what it sees at the ports and in the commit record:
+
+- ``N = SETS x WAYS`` operations at ``max(W / w, 1.5)`` cycles each, plus 6, where ``W / w`` is
+  the largest ratio of the weight sum to the MT weight written to ``ARB_WEIGHT`` while the command
+  runs (a weight of 0 counted as 1);
+- for every maintenance operation returned in the commit record, the longer of ``L_R + 20`` and
+  ``L_W + 2 x WB_ENTRIES``, and one cycle for every class IN operation;
+- ``L_W + 2 x WB_ENTRIES`` for the last write-backs;
+- ``SETS / 4`` more when the command was written during the tag initialization walk;
+- 16 cycles from the ``START`` write to the first operation and from the last B to ``DONE``, for
+  which the register map gives no figure.
+
+``L_R`` and ``L_W`` are the longest read and write seen on the AXI port while the command runs,
+from the first cycle of ``ARVALID`` (``AWVALID``) to the last R beat (the B), including the age of
+every burst still open. A memory that a test holds back therefore lengthens the bound and is never
+blamed on the slice. Completion is seen only through ``MAINT_STATUS``, so the check fails on a
+read that still shows ``BUSY`` past the bound, and reports the cycles to the first read that shows
+completion, less the one cycle by which a read's value precedes its access phase. The largest of
+these is printed with the summary.
+
+Read outcomes
+=============
+
+For each partition the checker counts the reads it answers as hits or misses, with their latency
+from acceptance to the last response beat. A read is a miss when the model saw no tag hit at its
+commit, or when an AR of its line was in flight at any time between its acceptance and its
+response. Tests clear the counts with ``u_chk.clear_read_counts()`` and read ``read_hits``,
+``read_misses`` and ``read_latency``.
 
 Error injection
 ===============
@@ -243,6 +281,10 @@ Use in tests
      - error count of the checker and the model
    * - ``u_chk.init_line(line, data)``
      - sets a line's value in memory and in the model
+   * - ``u_chk.clear_read_counts()``
+     - clears the per-partition read outcomes and latencies
+   * - ``u_chk.maint_last_bound``
+     - the bound in force when the last command was seen complete
 
 ``+CHK_TRACE=<line in hex>`` prints every commit and queue step of one line. The checker reads
 port values before each rising clock edge, so stimulus must change after the edge.

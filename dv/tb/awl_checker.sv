@@ -198,6 +198,7 @@ module awl_checker
     bit                committed;
     longint            accept_cycle;
     bit                late;
+    bit                ar_before;       // an AXI read of the line was in flight at acceptance
   } req_t;
 
   req_t reqs[int];  // by {class, source, tag}
@@ -242,6 +243,52 @@ module awl_checker
   logic [AXI_ID_W+ADDR_W-1:0] ar_payload;
   bit w_held;
   logic [BEAT_W+BEAT_BYTES:0] w_payload;
+  line_t ar_line_q[AXI_IDS][$];
+  longint ar_cycle_q[AXI_IDS][$];
+  longint aw_cycle[AXI_IDS];  // first AWVALID cycle of the burst each entry has in flight
+  bit aw_open[AXI_IDS];
+  bit aw_waiting;
+  longint aw_valid_first;
+  bit ar_waiting;
+  longint ar_valid_first;
+
+  // READ OUTCOMES BY PARTITION
+  // A read counts as a miss when the model saw no tag hit or when an AXI read of its line was in
+  // flight at any time between its acceptance and its response, so every read is classified by
+  // its own response and reads in flight at the edges of a window cannot skew a rate.
+  int ar_open[line_t];
+  longint ar_last[line_t];
+  int unsigned read_hits[PARTS];
+  int unsigned read_misses[PARTS];
+  longint read_latency[PARTS];
+
+  // MAINTENANCE COMPLETION BOUND
+  // The bound of the register map: N x max(W / w, R / 4) + R for the walk, with R = 6, plus the
+  // wake time of every returned maintenance operation, one cycle per class IN operation, and the
+  // write-back of the entries occupied at the last commit. The memory latencies are the largest
+  // seen on the AXI port while the command runs, from the first cycle of AxVALID to the last R
+  // beat or the B, counting the age of every burst still open, so that a memory the test holds
+  // back lengthens the bound instead of failing it.
+  localparam longint MAINT_OPS = longint'(SETS) * longint'(WAYS);
+  localparam real MAINT_HOLD = 6.0;
+  localparam longint FILL_CLOSE = 20;
+  // The register map gives no figure for the cycles from the START write to the first operation
+  // and from the last B to DONE, so the checker allows 16 cycles for them.
+  localparam longint MAINT_LATENCY = 16;
+  logic [APB_DATA_W-1:0] arb_weight;
+  bit maint_busy;
+  longint maint_start;
+  longint maint_hold;  // start written during the tag walk
+  real maint_ratio;
+  int maint_returns;
+  int maint_internal;
+  longint maint_rd_lat;
+  longint maint_wr_lat;
+  int maint_done_count;
+  longint maint_last_time;
+  longint maint_last_bound;
+  longint maint_worst_time;
+  longint maint_worst_bound;
 
   // RESET AND PROGRESS
   longint cycle;
@@ -267,6 +314,11 @@ module awl_checker
     init_done = 1'b0;
     credit_seen = 1'b0;
     last_commit = 0;
+    maint_done_count = 0;
+    maint_worst_time = 0;
+    maint_worst_bound = 0;
+    ar_last.delete();
+    clear_read_counts();
     if (!$value$plusargs("CHK_BOUND=%d", bound)) bound = DEFAULT_BOUND;
     clear_state();
   end
@@ -302,6 +354,17 @@ module awl_checker
     aw_payload = '0;
     ar_payload = '0;
     w_payload = '0;
+    for (int id = 0; id < AXI_IDS; id++) begin
+      ar_line_q[id].delete();
+      ar_cycle_q[id].delete();
+      aw_cycle[id] = 0;
+      aw_open[id]  = 1'b0;
+    end
+    aw_waiting = 1'b0;
+    ar_waiting = 1'b0;
+    ar_open.delete();
+    arb_weight = 32'h0000_1224;
+    maint_busy = 1'b0;
     u_model.reset_state();
   endfunction
 
@@ -363,9 +426,113 @@ module awl_checker
     if (o_apb_pslverr) return;
     if (i_apb_pwrite) begin
       u_model.apb_write(i_apb_paddr, i_apb_pwdata);
+      maint_write({i_apb_paddr[APB_ADDR_W-1:2], 2'b00}, i_apb_pwdata);
     end else begin
+      if ({i_apb_paddr[APB_ADDR_W-1:2], 2'b00} == 12'h054) maint_status(o_apb_prdata);
       quiet = reqs.size() == 0 && cycle - last_commit > QUIET_CYCLES;
       u_model.apb_read({i_apb_paddr[APB_ADDR_W-1:2], 2'b00}, o_apb_prdata, quiet);
+    end
+  endfunction
+
+  // MAINTENANCE COMMANDS
+  function automatic real weight_ratio(logic [APB_DATA_W-1:0] weights);
+    int total = 0;
+    int mt;
+    for (int k = 0; k < 4; k++) total += (weights[4*k+:4] == 0) ? 1 : int'(weights[4*k+:4]);
+    mt = (weights[15:12] == 0) ? 1 : int'(weights[15:12]);
+    return real'(total) / real'(mt);
+  endfunction
+
+  function automatic longint maint_bound();
+    real per_op;
+    longint drain;
+    longint wake;
+    longint rd_lat;
+    longint wr_lat;
+    rd_lat = maint_rd_lat;
+    wr_lat = maint_wr_lat;
+    for (int id = 0; id < AXI_IDS; id++) begin
+      if (ar_cycle_q[id].size() > 0 && cycle - ar_cycle_q[id][0] > rd_lat)
+        rd_lat = cycle - ar_cycle_q[id][0];
+      if (aw_open[id] && cycle - aw_cycle[id] > wr_lat) wr_lat = cycle - aw_cycle[id];
+    end
+    if (ar_waiting && cycle - ar_valid_first > rd_lat) rd_lat = cycle - ar_valid_first;
+    if (aw_waiting && cycle - aw_valid_first > wr_lat) wr_lat = cycle - aw_valid_first;
+    per_op = (maint_ratio > MAINT_HOLD / 4.0) ? maint_ratio : MAINT_HOLD / 4.0;
+    drain  = wr_lat + 2 * WB_ENTRIES;
+    wake   = (rd_lat + FILL_CLOSE > drain) ? rd_lat + FILL_CLOSE : drain;
+    return maint_hold + MAINT_LATENCY + longint'(real'(MAINT_OPS) * per_op + MAINT_HOLD) +
+        longint'(maint_returns) * wake + longint'(maint_internal) + drain;
+  endfunction
+
+  function automatic void maint_write(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data);
+    real ratio;
+    if (addr == 12'h008) begin
+      arb_weight = data;
+      ratio = weight_ratio(data);
+      if (maint_busy && ratio > maint_ratio) maint_ratio = ratio;
+    end else if (addr == 12'h040 && data[31]) begin
+      maint_busy = 1'b1;
+      maint_start = cycle;
+      maint_hold = init_done ? 0 : INIT_CYCLES;
+      maint_ratio = weight_ratio(arb_weight);
+      maint_returns = 0;
+      maint_internal = 0;
+      maint_rd_lat = 0;
+      maint_wr_lat = 0;
+    end
+  endfunction
+
+  // Completion shows only in MAINT_STATUS, so a read that still shows BUSY past the bound is the
+  // failure, and the time to the first read that shows completion is what gets reported. A read
+  // returns the value of its setup phase, one cycle before the access phase seen here.
+  function automatic void maint_status(logic [APB_DATA_W-1:0] data);
+    longint elapsed;
+    longint limit;
+    if (!maint_busy) return;
+    elapsed = cycle - 1 - maint_start;
+    limit   = maint_bound();
+    if (data[0]) begin
+      if (elapsed > limit) begin
+        fail("maintenance bound", $sformatf(
+             "command started in cycle %0d still busy after %0d cycles, bound %0d (%0d returns)",
+             maint_start,
+             elapsed,
+             limit,
+             maint_returns
+             ));
+        maint_busy = 1'b0;
+      end
+      return;
+    end
+    maint_busy = 1'b0;
+    maint_done_count++;
+    maint_last_time  = elapsed;
+    maint_last_bound = limit;
+    if (elapsed > maint_worst_time) begin
+      maint_worst_time  = elapsed;
+      maint_worst_bound = limit;
+    end
+    $display(
+        "CHECKER: maintenance command of cycle %0d seen complete after %0d cycles, bound %0d (W/w %0.2f, %0d returns, read latency %0d, write latency %0d)",
+        maint_start, elapsed, limit, maint_ratio, maint_returns, maint_rd_lat, maint_wr_lat);
+  endfunction
+
+  // READ OUTCOMES
+  function automatic void count_read(req_t r, bit model_miss);
+    bit miss;
+    miss = model_miss || r.ar_before ||
+        (ar_last.exists(r.line) && ar_last[r.line] >= r.accept_cycle);
+    if (miss) read_misses[r.pid]++;
+    else read_hits[r.pid]++;
+    read_latency[r.pid] += cycle - r.accept_cycle;
+  endfunction
+
+  function automatic void clear_read_counts();
+    for (int p = 0; p < PARTS; p++) begin
+      read_hits[p] = 0;
+      read_misses[p] = 0;
+      read_latency[p] = 0;
     end
   endfunction
 
@@ -403,6 +570,7 @@ module awl_checker
     r.maybe_misroute = u_model.ctrl_window() && routed_now != routed_before;
     r.mode = u_model.stash_mode;
     r.mode_alt = u_model.ctrl_window() ? u_model.stash_mode_prev : u_model.stash_mode;
+    r.ar_before = ar_open.exists(r.line);
     needs_data = (cls != CLS_RD) && !r.illegal;
     reqs[key] = r;
     if (needs_data) data_q[cls==CLS_ST].push_back(r.seq);
@@ -520,6 +688,8 @@ module awl_checker
     req_t r;
     if (!c.valid) return;
     last_commit = cycle;
+    if (maint_busy && c.op.cls == CLS_MT && c.ret) maint_returns++;
+    if (maint_busy && c.op.cls == CLS_IN) maint_internal++;
     // A returned parity repair still drops its way (interface, "Commit record").
     if (c.ret && c.par_repair) u_model.parity_repair(c);
     if (c.op.cls inside {CLS_RD, CLS_WB, CLS_ST}) begin
@@ -690,6 +860,7 @@ module awl_checker
                data
                ));
       end
+      count_read(r, u_model.snap[r.seq].miss);
       if (status != STATUS_ERR) begin
         skip = (status == STATUS_POISON) ? mask_t'(8'hFF) : '0;
         if (u_model.dont_care.exists(r.line)) skip |= u_model.dont_care[r.line];
@@ -800,6 +971,10 @@ module awl_checker
     if (aw_held && !(o_axi_awvalid && {o_axi_awid, o_axi_awaddr} == aw_payload))
       fail("axi", "AW valid or payload changed before AWREADY");
     aw_held = o_axi_awvalid && !i_axi_awready;
+    if (o_axi_awvalid && !aw_waiting) begin
+      aw_waiting = 1'b1;
+      aw_valid_first = cycle;
+    end
     aw_payload = {o_axi_awid, o_axi_awaddr};
     if (w_held && !(o_axi_wvalid && {o_axi_wdata, o_axi_wstrb, o_axi_wlast} == w_payload))
       fail("axi", "W valid or payload changed before WREADY");
@@ -811,6 +986,9 @@ module awl_checker
       check_ax("AW", o_axi_awaddr, o_axi_awlen, o_axi_awsize, o_axi_awburst, o_axi_awlock,
                o_axi_awcache, o_axi_awprot, o_axi_awqos);
       aw_q.push_back(int'(o_axi_awid));
+      aw_cycle[o_axi_awid] = aw_valid_first;
+      aw_open[o_axi_awid] = 1'b1;
+      aw_waiting = 1'b0;
       u_model.axi_aw(int'(o_axi_awid), o_axi_awaddr[ADDR_W-1:OFFSET_W]);
     end
 
@@ -832,7 +1010,12 @@ module awl_checker
       u_model.axi_w(aw_q.pop_front(), w_burst_data.pop_front(), w_burst_strb.pop_front());
     end
 
-    if (i_axi_bvalid && o_axi_bready) u_model.axi_b(int'(i_axi_bid), i_axi_bresp);
+    if (i_axi_bvalid && o_axi_bready) begin
+      u_model.axi_b(int'(i_axi_bid), i_axi_bresp);
+      if (maint_busy && cycle - aw_cycle[i_axi_bid] > maint_wr_lat)
+        maint_wr_lat = cycle - aw_cycle[i_axi_bid];
+      aw_open[i_axi_bid] = 1'b0;
+    end
   endfunction
 
   function automatic void monitor_axi_read();
@@ -840,12 +1023,21 @@ module awl_checker
     if (ar_held && !(o_axi_arvalid && {o_axi_arid, o_axi_araddr} == ar_payload))
       fail("axi", "AR valid or payload changed before ARREADY");
     ar_held = o_axi_arvalid && !i_axi_arready;
+    if (o_axi_arvalid && !ar_waiting) begin
+      ar_waiting = 1'b1;
+      ar_valid_first = cycle;
+    end
     ar_payload = {o_axi_arid, o_axi_araddr};
 
     if (o_axi_arvalid && i_axi_arready) begin
       check_ax("AR", o_axi_araddr, o_axi_arlen, o_axi_arsize, o_axi_arburst, o_axi_arlock,
                o_axi_arcache, o_axi_arprot, o_axi_arqos);
       ar_q[o_axi_arid].push_back(u_model.axi_ar(int'(o_axi_arid), o_axi_araddr[ADDR_W-1:OFFSET_W]));
+      ar_line_q[o_axi_arid].push_back(o_axi_araddr[ADDR_W-1:OFFSET_W]);
+      ar_cycle_q[o_axi_arid].push_back(ar_valid_first);
+      ar_waiting = 1'b0;
+      ar_open[o_axi_araddr[ADDR_W-1:OFFSET_W]]++;
+      ar_last[o_axi_araddr[ADDR_W-1:OFFSET_W]] = cycle;
     end
 
     if (i_axi_rvalid && r_beat[id] == 1 && !o_axi_rready)
@@ -860,11 +1052,24 @@ module awl_checker
       fail("axi", $sformatf("RLAST %0b on beat %0d of ID %0d", i_axi_rlast, r_beat[id], id));
     if (r_beat[id] == BEATS - 1) begin
       u_model.axi_r_done(ar_q[id].pop_front(), r_err[id]);
+      close_ar(id);
       r_beat[id] = 0;
       r_err[id]  = 1'b0;
     end else begin
       r_beat[id]++;
     end
+  endfunction
+
+  function automatic void close_ar(int id);
+    line_t  line;
+    longint latency;
+    if (ar_line_q[id].size() == 0) return;
+    line = ar_line_q[id].pop_front();
+    latency = cycle - ar_cycle_q[id].pop_front();
+    if (maint_busy && latency > maint_rd_lat) maint_rd_lat = latency;
+    if (!ar_open.exists(line)) return;
+    ar_open[line]--;
+    if (ar_open[line] <= 0) ar_open.delete(line);
   endfunction
 
   function automatic void monitor_progress();
@@ -998,6 +1203,20 @@ module awl_checker
     foreach (reqs[k])
       fail("progress", $sformatf(
            "%s accepted at cycle %0d never answered", req_text(reqs[k]), reqs[k].accept_cycle));
+    if (maint_busy && cycle - maint_start > maint_bound())
+      fail("maintenance bound", $sformatf(
+           "command started in cycle %0d not seen complete after %0d cycles, bound %0d",
+           maint_start,
+           cycle - maint_start,
+           maint_bound()
+           ));
+    if (maint_done_count > 0)
+      $display(
+          "CHECKER: %0d maintenance commands, longest %0d cycles against a bound of %0d",
+          maint_done_count,
+          maint_worst_time,
+          maint_worst_bound
+      );
     $display("CHECKER: %0d reads, %0d writes, %0d commits, %0d write-backs, %0d hints checked",
              reads_checked, writes_checked, u_model.commits_seen, u_model.write_backs_checked,
              u_model.hints_checked);

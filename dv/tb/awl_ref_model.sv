@@ -83,6 +83,7 @@ module awl_ref_model
     mask_t dont_care;
     bit    poison_ok;
     int    inst;  // tracker instance that answers the read, or -1
+    bit    miss;  // no tag hit, as HIT_COUNT and MISS_COUNT count it
   } snap_t;
 
   snap_t snap[int];
@@ -669,6 +670,7 @@ module awl_ref_model
     end
     snap[seq] = '{default: '0};
     snap[seq].inst = inst;
+    snap[seq].miss = !c.hit;
     push(line, LQ_READ, seq);
     remember(c, c.trk_alloc && c.trk_has_way);
   endfunction
