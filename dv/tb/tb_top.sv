@@ -1029,8 +1029,7 @@ module tb_top;
   endtask
 
   // Sends random requests over the hot lines, keeping at most the given number outstanding.
-  task automatic run_traffic(input int unsigned count, input int unsigned depth = 24);
-    traffic_running++;
+  task automatic traffic_body(input int unsigned count, input int unsigned depth);
     for (int unsigned i = 0; i < count && !traffic_stop; i++) begin
       while (u_core.outstanding() + u_stash.outstanding() >= depth && !traffic_stop) @(posedge clk);
       if (!traffic_stop) random_op();
@@ -1039,10 +1038,18 @@ module tb_top;
     traffic_running--;
   endtask
 
+  task automatic run_traffic(input int unsigned count, input int unsigned depth = 24);
+    traffic_running++;
+    traffic_body(count, depth);
+  endtask
+
+  // The count is raised before the fork, because a forked process starts only when the caller
+  // blocks, and a caller that waits for the count to fall would otherwise not wait at all.
   task automatic start_traffic(input int unsigned count, input int unsigned depth = 24);
     traffic_stop = 1'b0;
+    traffic_running++;
     fork
-      run_traffic(count, depth);
+      traffic_body(count, depth);
     join_none
   endtask
 
@@ -1238,6 +1245,103 @@ module tb_top;
     end
     if (wb_credits > cmp_taken || st_credits > scmp_taken) early_credits++;
   endfunction
+
+  // RESOURCE MONITOR
+
+  // What the ports show of used-up resources: AXI reads in flight (a tracker each, once its AR is
+  // sent), writes from AW to B (a write-back entry each, once its AW is sent), reads in flight per
+  // set, and cycles in which a requester holds requests of a class without a credit for it. The
+  // commit record adds the returns by reason.
+  int unsigned res_ar_open;
+  int unsigned res_aw_open;
+  int unsigned res_ar_set[int unsigned];
+  int unsigned res_sets_at_ways;
+  logic [LINE_W-1:0] res_ar_q[1<<AXI_ID_W][$];
+  int unsigned res_ar_max;
+  int unsigned res_aw_max;
+  int unsigned res_set_max;
+  longint unsigned res_trk_cycles;  // cycles with TRACKERS reads in flight
+  longint unsigned res_wb_cycles;  // cycles with WB_ENTRIES writes in flight
+  longint unsigned res_set_cycles;  // cycles with WAYS reads in flight to one set
+  longint unsigned res_credit_stalls[3];
+  int unsigned res_returns[8];  // by return reason
+
+  function automatic void clear_resources();
+    res_ar_max = 0;
+    res_aw_max = 0;
+    res_set_max = 0;
+    res_trk_cycles = 0;
+    res_wb_cycles = 0;
+    res_set_cycles = 0;
+    res_credit_stalls = '{0, 0, 0};
+    foreach (res_returns[i]) res_returns[i] = 0;
+  endfunction
+
+  function automatic void note_resources();
+    int unsigned set;
+    logic [LINE_W-1:0] line;
+    if (axi_arvalid && axi_arready) begin
+      line = axi_araddr[ADDR_W-1:OFFSET_W];
+      set  = set_of(line);
+      res_ar_q[axi_arid].push_back(line);
+      res_ar_open++;
+      res_ar_set[set] = res_ar_set.exists(set) ? res_ar_set[set] + 1 : 1;
+      if (res_ar_set[set] == WAYS) res_sets_at_ways++;
+      if (res_ar_set[set] > res_set_max) res_set_max = res_ar_set[set];
+    end
+    if (axi_rvalid && axi_rready && axi_rlast && res_ar_q[axi_rid].size() > 0) begin
+      line = res_ar_q[axi_rid].pop_front();
+      set  = set_of(line);
+      res_ar_open--;
+      if (res_ar_set[set] == WAYS) res_sets_at_ways--;
+      res_ar_set[set]--;
+      if (res_ar_set[set] == 0) res_ar_set.delete(set);
+    end
+    if (axi_awvalid && axi_awready) res_aw_open++;
+    if (axi_bvalid && axi_bready && res_aw_open > 0) res_aw_open--;
+    if (res_ar_open > res_ar_max) res_ar_max = res_ar_open;
+    if (res_aw_open > res_aw_max) res_aw_max = res_aw_open;
+    if (res_ar_open >= TRACKERS) res_trk_cycles++;
+    if (res_aw_open >= WB_ENTRIES) res_wb_cycles++;
+    if (res_sets_at_ways > 0) res_set_cycles++;
+    if (u_core.rd_credits == 0 && u_core.rd_q.size() > 0) res_credit_stalls[0]++;
+    if (u_core.wb_credits == 0 && u_core.wb_q.size() > 0) res_credit_stalls[1]++;
+    if (u_stash.st_credits == 0 && u_stash.req_q.size() > 0) res_credit_stalls[2]++;
+    if (commit.valid && commit.ret) res_returns[int'(commit.reason)]++;
+  endfunction
+
+  initial begin
+    clear_resources();
+    forever begin
+      @(posedge clk);
+      if (!rst_n) begin
+        res_ar_open = 0;
+        res_aw_open = 0;
+        res_sets_at_ways = 0;
+        res_ar_set.delete();
+        foreach (res_ar_q[i]) res_ar_q[i].delete();
+      end else begin
+        note_resources();
+      end
+    end
+  end
+
+  task automatic print_resources(input string label);
+    $display("%s: AXI reads in flight: most %0d of %0d trackers, %0d cycles with all in flight",
+             label, res_ar_max, TRACKERS, res_trk_cycles);
+    $display(
+        "%s: AXI writes in flight: most %0d of %0d write-back entries, %0d cycles with all in flight",
+        label, res_aw_max, WB_ENTRIES, res_wb_cycles);
+    $display(
+        "%s: AXI reads in flight to one set: most %0d of %0d ways, %0d cycles with a set at %0d",
+        label, res_set_max, WAYS, res_set_cycles, WAYS);
+    $display("%s: cycles with requests held for lack of credit: RD %0d, WB %0d, ST %0d", label,
+             res_credit_stalls[0], res_credit_stalls[1], res_credit_stalls[2]);
+    $display(
+        "%s: returns in the commit record: set full %0d, trackers full %0d, write-back full %0d, line busy %0d, bank full %0d, replay %0d",
+        label, res_returns[RET_SET_FULL], res_returns[RET_TRK_FULL], res_returns[RET_WB_FULL],
+        res_returns[RET_LINE_BUSY], res_returns[RET_BANK_FULL], res_returns[RET_REPLAY]);
+  endtask
 
   // ISSUE LOG
 
@@ -1560,6 +1664,10 @@ module tb_top;
   `include "credit_return.svh"
   `include "arb_weights.svh"
   `include "cex_single_reservation.svh"
+  `include "maint_bound.svh"
+  `include "part_mode_changes.svh"
+  `include "stash_quota_hints.svh"
+  `include "ingress_starvation.svh"
   /* verilator lint_on UNUSEDSIGNAL */
 
   initial begin
@@ -1575,7 +1683,7 @@ module tb_top;
     reset_dut(8);
     wait_ready();
     test_go = 1'b1;
-    if (!(test_name inside {"smoke_paths", "reset_mid_traffic", "reset_first_cycle", "random_traffic", "corner_set_all_held", "corner_wb_read_race", "corner_read_wb_buffer", "corner_stash_evict", "corner_mask_shrink", "corner_same_set_pairs", "corner_credit_cycling", "corner_last_resource", "corner_fill_interleave", "corner_ecc_poison", "review_part_full_wb_full", "review_poll_wb_line", "review_maint_clean_done", "credits_classes", "stash_modes", "axi_errors", "perf_read_hits", "perf_stream_miss", "perf_isolation", "registers", "cex_class_order", "cex_late_forward", "cex_reserve", "cex_line_order", "cex_set_order", "cex_wake_from_issue", "cex_reserve_counts_p4", "cex_window", "cex_window_depth", "p1_line_sleeper", "p2_set_sleeper", "stash_mode_accept", "credit_return", "arb_weights", "cex_single_reservation"}))
+    if (!(test_name inside {"smoke_paths", "reset_mid_traffic", "reset_first_cycle", "random_traffic", "corner_set_all_held", "corner_wb_read_race", "corner_read_wb_buffer", "corner_stash_evict", "corner_mask_shrink", "corner_same_set_pairs", "corner_credit_cycling", "corner_last_resource", "corner_fill_interleave", "corner_ecc_poison", "review_part_full_wb_full", "review_poll_wb_line", "review_maint_clean_done", "credits_classes", "stash_modes", "axi_errors", "perf_read_hits", "perf_stream_miss", "perf_isolation", "registers", "cex_class_order", "cex_late_forward", "cex_reserve", "cex_line_order", "cex_set_order", "cex_wake_from_issue", "cex_reserve_counts_p4", "cex_window", "cex_window_depth", "p1_line_sleeper", "p2_set_sleeper", "stash_mode_accept", "credit_return", "arb_weights", "cex_single_reservation", "maint_bound", "part_mode_changes", "stash_quota_hints", "ingress_starvation", "maint_bound_urgent"}))
       end_test($sformatf("unknown test %s", test_name));
   end
 
@@ -1890,6 +1998,46 @@ module tb_top;
     wait (test_go);
     if (test_name == "cex_single_reservation") begin
       test_cex_single_reservation();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "maint_bound") begin
+      test_maint_bound();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "part_mode_changes") begin
+      test_part_mode_changes();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "stash_quota_hints") begin
+      test_stash_quota_hints();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "ingress_starvation") begin
+      test_ingress_starvation();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "maint_bound_urgent") begin
+      test_maint_bound_urgent();
       end_test();
     end
   end

@@ -1,6 +1,7 @@
 // Partition B holds 4 ways and a 384 KiB working set. Its hit rate alone is compared with its hit
-// rate while partition A streams misses through the other 12 ways; B must keep 95% of it. Hits
-// are counted by HIT_COUNT, which only B can raise because A never touches a line twice.
+// rate while partition A streams misses through the other 12 ways; B must keep 95% of it. Every
+// read of B is classified by its own response: it is a miss when the reference model saw no tag hit
+// or an AXI read of its line was in flight at any time between its acceptance and its response.
 task automatic test_perf_isolation();
   localparam longint unsigned WINDOW = 20_000;
   localparam longint unsigned WARMUP = 1_000;
@@ -11,12 +12,16 @@ task automatic test_perf_isolation();
   logic [LINE_W-1:0] b_lines[$];
   int unsigned id;
   int unsigned a_count;
+  int unsigned hits[2];
+  int unsigned reads[2];
   real hit_rate[2];
+  real latency[2];
+  string phase_name[2];
 
+  phase_name = '{"alone", "with A streaming"};
   u_core.keep_results = 1'b0;
   u_mem.keep_logs = 1'b0;
   u_mem.rd_latency = 100;
-  u_core.fast_limit = 100;
   set_partition(PID_B, 16'h000F, 16'd0, 16'hFFFF, ENF_MASK, 1'b0);
   set_partition(PID_A, 16'hFFF0, 16'd0, 16'hFFFF, ENF_MASK, 1'b0);
   for (int s = 0; s < SETS; s++)
@@ -33,23 +38,16 @@ task automatic test_perf_isolation();
   // B alone, then B with A streaming
   a_count = 0;
   for (int phase = 0; phase < 2; phase++) begin
-    logic [31:0] hits_start;
-    logic [31:0] hits_end;
-    int unsigned b_start;
-    int unsigned b_reads;
     longint unsigned start_at;
     longint unsigned end_at;
     bit started;
-    started = 1'b0;
-    hits_start = 0;
-    b_start = 0;
+    started  = 1'b0;
     start_at = cycle + WARMUP;
-    end_at = start_at + WINDOW;
+    end_at   = start_at + WINDOW;
     while (cycle < end_at) begin
       if (!started && cycle >= start_at) begin
         started = 1'b1;
-        reg_read(REG_HIT_COUNT, hits_start);
-        b_start = u_core.rsp_by_pid[PID_B];
+        u_chk.clear_read_counts();
       end
       if (phase == 1 && u_core.outstanding() < 96) begin
         core_read(line_at(a_count % SETS, 1000 + a_count / SETS), PID_A, id,
@@ -62,17 +60,26 @@ task automatic test_perf_isolation();
         @(posedge clk);
       end
     end
-    reg_read(REG_HIT_COUNT, hits_end);
-    b_reads = u_core.rsp_by_pid[PID_B] - b_start;
-    hit_rate[phase] = (b_reads == 0) ? 0.0 : real'(hits_end - hits_start) / real'(b_reads);
+    hits[phase] = u_chk.read_hits[PID_B];
+    reads[phase] = u_chk.read_hits[PID_B] + u_chk.read_misses[PID_B];
+    hit_rate[phase] = (reads[phase] == 0) ? 0.0 : real'(hits[phase]) / real'(reads[phase]);
+    latency[phase] = (reads[phase] == 0) ? 0.0 :
+        real'(u_chk.read_latency[PID_B]) / real'(reads[phase]);
     $display(
-        "perf_isolation: partition B hit rate %0.4f %s (%0d of %0d reads answered within %0d cycles)",
-        hit_rate[phase], phase == 0 ? "alone" : "with A streaming", u_core.fast_by_pid[PID_B],
-        u_core.rsp_by_pid[PID_B], u_core.fast_limit);
+        "perf_isolation: partition B %s: %0d reads answered in %0d cycles, %0d hits, hit rate %0.4f, mean read latency %0.1f cycles",
+        phase_name[phase], reads[phase], WINDOW, hits[phase], hit_rate[phase], latency[phase]);
+    if (phase == 1)
+      $display(
+          "perf_isolation: partition A: %0d reads answered, %0d misses",
+          u_chk.read_hits[PID_A] + u_chk.read_misses[PID_A],
+          u_chk.read_misses[PID_A]
+      );
     u_core.wait_idle();
-    u_core.clear_stats();
   end
   tb_check(hit_rate[0] > 0.0, "partition B never hit alone, so the comparison means nothing");
+  $display(
+      "perf_isolation: partition B keeps %0.4f of its solo hit rate with A streaming (target %0.2f)",
+      hit_rate[1] / hit_rate[0], TARGET);
   tb_check(hit_rate[1] >= TARGET * hit_rate[0], $sformatf(
            "partition B keeps %0.4f of its solo hit rate, target %0.2f",
            hit_rate[1] / hit_rate[0],
