@@ -120,16 +120,22 @@ Tests
        cycle their credit allows, a maintenance command written during the walk (at full size)
        held and run
    * - ``reset_mid_traffic``
-     - small, 2 seeds
+     - small, 2 seeds, full
      - three resets under random traffic with backpressure, the last in a maintenance walk; an APB
        read of ``ID`` in the first cycle after each, a read accepted in the cycle after the first RD
        credit, ``MAINT_STATUS`` clear, then traffic resumes and the quiescent check passes
    * - ``random_traffic``
-     - small, 4 seeds
-     - 4,000 reads, full and partial writes and stashes over 4 hot sets and a few spread lines,
-       four partitions (way mask, quota, no-allocate), backpressure on every output channel, AXI
-       reordering, interleaving and jittered latency, way mask, quota and stash mode changed
-       under traffic, then quiescent and memory checks
+     - small, 4 seeds, full, 2 seeds
+     - reads, full and partial writes and stashes over hot sets that hold twice as many lines as
+       ways (4 sets small, 8 full) and lines spread over the array (16 small, 512 full), four
+       partitions (way mask, quota, no-allocate), backpressure on every channel, AXI reordering,
+       interleaving and jittered latency. Under traffic: way mask, quota, enforcement mode,
+       allocation policy and stash mode changed; clean and invalidate by range and by partition;
+       RRESP and BRESP errors on four lines. Then a phase with 300-cycle reads and 200-cycle
+       writes over fresh lines. The test prints what the ports show of used-up resources (see
+       Resource use) and fails unless every tracker and every write-back entry was seen busy and
+       a miss was returned for a full set. Quiescent checks after each phase, memory check at
+       the end
    * - ``corner_set_all_held``
      - full
      - 16 read misses to one set with R held, then a 17th: exactly 16 ARs until a fill returns
@@ -265,9 +271,42 @@ Tests
    * - ``perf_isolation``
      - full
      - partition B with ways 0 to 3 and 6,144 lines (384 KiB, 3 per set), partition A with the
-       other 12 ways streaming misses; B's hit rate over 20,000 cycles alone and with A, from the
-       ``HIT_COUNT`` register, which only B can raise because A never reads a line twice; with A it
-       must be at least 95% of B alone
+       other 12 ways streaming misses, memory at 100 cycles. B's hit rate and mean read latency
+       over 20,000 cycles after a 1,000-cycle warm-up, alone and with A. Each of B's reads answered
+       in the window is counted once, as a miss when the reference model saw no tag hit or an AR
+       of its line was in flight between its acceptance and its response, so reads in flight at
+       the window edges cannot skew the rate. With A the rate must be at least 95% of B alone
+   * - ``maint_bound``
+     - full
+     - clean and invalidate, by range and by partition, each under random traffic on the core,
+       stash, hint and AXI ports (20% backpressure, memory at 100 cycles with up to 50 more for
+       reads), then a clean with the RD, WB and ST classes waiting at every pick; the cycles from
+       the command write to the first ``MAINT_STATUS`` read showing ``DONE``, against the bound
+       that the checker computes (see the checker note on the maintenance bound)
+   * - ``part_mode_changes``
+     - small, 2 seeds
+     - thirteen changes under traffic, none drained: way mask set, shrunk to one way and moved to
+       disjoint ways, quota set and lowered below the occupancy, enforcement mode off, way mask
+       and quota, no-allocate set and cleared, stash mode off, LLC only and LLC plus hint. A
+       quiescent check and a read of every ``OCC`` register after each change
+   * - ``stash_quota_hints``
+     - small
+     - full-line stash misses to a partition at and over its maximum in way-mask and in quota
+       mode: written through once, no hint, occupancy unchanged; a read sent as soon as each hint
+       arrives hits with the stash data and sends no AR; 2,000 requests with hints run to their
+       end while the hint channel is held, the queue drops and counts, and at most 32 hints come
+       out after the release
+   * - ``ingress_starvation``
+     - small
+     - ``ARB_WEIGHT`` 0xFFF1 with reads, full-line writes and stashes that hit on distinct lines,
+       for 20,000 cycles. From each request's acceptance to its first commit record less four
+       cycles, every wait must be at most the issue bound of 163 eligible cycles plus 4 cycles that
+       we allow from acceptance to the first eligible cycle, and some reads must wait more than 128
+       cycles
+   * - ``maint_bound_urgent``
+     - small
+     - as ``ingress_starvation``, with back-to-back maintenance walks that keep the MT class
+       waiting as well; the checker holds each walk to the completion bound
 
 Sleeping requests
 -----------------
@@ -325,6 +364,60 @@ Requirements and review findings
    * - performance targets
      - ``perf_read_hits``, ``perf_stream_miss``, ``perf_isolation``
 
+Partition, stash and ingress audit
+==================================
+
+We went through the partition, stash and ingress requirements and the interface specification
+item by item, and looked for a top-level test that checks each at the ports. Where none did, the
+test named in the second column was added for it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Checked by
+   * - enforcement mode, way mask, quota and allocation policy changed under traffic without
+       draining
+     - ``part_mode_changes``, ``random_traffic``
+   * - stash mode changed under traffic
+     - ``part_mode_changes``, ``random_traffic``, ``stash_mode_accept``
+   * - no allocation outside the way mask, through every change
+     - the checker (way mask and quota checks) in every test
+   * - occupancy counters equal the valid lines per partition at every quiescent point
+     - the checker's quiescent check, after each change in ``part_mode_changes`` and after each
+       phase of ``random_traffic``
+   * - a shrunken mask leaves lines in place, and no dirty data is lost
+     - ``corner_mask_shrink``, memory checks of ``part_mode_changes`` and ``random_traffic``
+   * - stash write to a line whose eviction is in flight
+     - ``corner_stash_evict``
+   * - way-mask shrink while dirty lines in the removed ways are hit
+     - ``corner_mask_shrink``
+   * - victim choice favors partitions over their maximum
+     - not checked at the ports (see the reference model note, Not checked)
+   * - credits per class, and a full RD class while write-backs flow
+     - ``credits_classes``, ``credit_return``, ``reset_first_cycle``
+   * - arbitration weights
+     - ``arb_weights``
+   * - starvation bound of 128 + N - 1 eligible cycles
+     - ``ingress_starvation``
+   * - misrouted requests: ERR, log, count, interrupt, and the check off
+     - ``credits_classes``
+   * - stash at or over the maximum written through without allocating, in every enforcement
+       mode
+     - ``stash_modes`` (mode off), ``stash_quota_hints`` (way mask, quota)
+   * - stash allocation ignores no-allocate
+     - ``stash_modes``
+   * - hint only after the stash's data is in the cache
+     - ``stash_quota_hints`` (a read sent on the hint hits without an AR), the checker's hint check
+   * - equal hints merged
+     - ``stash_modes``
+   * - a full 32-entry queue drops and counts
+     - ``stash_modes``, ``stash_quota_hints``
+   * - a stalled hint channel never stalls a request
+     - ``stash_quota_hints``
+   * - retry queue for set conflicts and a full tracker pool, without starvation
+     - ``p1_line_sleeper``, ``p2_set_sleeper``, ``cex_single_reservation``, ``random_traffic``
+
 Cover points
 ============
 
@@ -353,7 +446,12 @@ than 16 bursts in flight):
 - RD credits returned while every response is held, and WB and ST credits held back by their
   completions (``credit_return``);
 - all four arbitrated classes waiting at every pick, under four weight settings
-  (``arb_weights``).
+  (``arb_weights``);
+- reads waiting past the urgency threshold (``ingress_starvation``);
+- at full size, every tracker and every write-back entry with its AXI burst in flight, and a miss
+  returned because every way of its set was held (``random_traffic``);
+- stashes at and over the maximum in way-mask and quota modes, and a full hint queue while the
+  hint channel is held (``stash_quota_hints``).
 
 Line and branch coverage
 ========================
