@@ -277,6 +277,7 @@ module awl_checker
   localparam longint MAINT_LATENCY = 16;
   logic [APB_DATA_W-1:0] arb_weight;
   bit maint_busy;
+  bit maint_late;  // already reported past the bound
   longint maint_start;
   longint maint_hold;  // start written during the tag walk
   real maint_ratio;
@@ -473,6 +474,7 @@ module awl_checker
       if (maint_busy && ratio > maint_ratio) maint_ratio = ratio;
     end else if (addr == 12'h040 && data[31]) begin
       maint_busy = 1'b1;
+      maint_late = 1'b0;
       maint_start = cycle;
       maint_hold = init_done ? 0 : INIT_CYCLES;
       maint_ratio = weight_ratio(arb_weight);
@@ -493,7 +495,7 @@ module awl_checker
     elapsed = cycle - 1 - maint_start;
     limit   = maint_bound();
     if (data[0]) begin
-      if (elapsed > limit) begin
+      if (elapsed > limit && !maint_late) begin
         fail("maintenance bound", $sformatf(
              "command started in cycle %0d still busy after %0d cycles, bound %0d (%0d returns)",
              maint_start,
@@ -501,7 +503,7 @@ module awl_checker
              limit,
              maint_returns
              ));
-        maint_busy = 1'b0;
+        maint_late = 1'b1;
       end
       return;
     end
@@ -1203,7 +1205,7 @@ module awl_checker
     foreach (reqs[k])
       fail("progress", $sformatf(
            "%s accepted at cycle %0d never answered", req_text(reqs[k]), reqs[k].accept_cycle));
-    if (maint_busy && cycle - maint_start > maint_bound())
+    if (maint_busy && !maint_late && cycle - maint_start > maint_bound())
       fail("maintenance bound", $sformatf(
            "command started in cycle %0d not seen complete after %0d cycles, bound %0d",
            maint_start,

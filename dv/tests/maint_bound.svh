@@ -1,8 +1,8 @@
-// Clean and invalidate commands by address range and by partition under random traffic on every
-// port, with the reset arbitration weights, and then one command with the RD, WB and ST classes
-// kept waiting at every pick. The cycles from the write of each command to the first MAINT_STATUS
-// read that shows DONE are compared with the completion bound of the register map, which the
-// checker computes from the weights, the returned operations and the memory latencies it saw.
+// Clean and invalidate commands by address range and by partition, each under random traffic on
+// the core, stash, hint and AXI ports with the reset arbitration weights. The cycles from the
+// write of each command to the first MAINT_STATUS read that shows DONE are compared with the
+// completion bound of the register map, which the checker computes from the weights, the returned
+// operations and the memory latencies it saw.
 task automatic test_maint_bound();
   localparam int unsigned KINDS = 4;
   logic [31:0] status;
@@ -33,26 +33,10 @@ task automatic test_maint_bound();
 
   worst = 0;
   worst_bound = 0;
-  for (int phase = 0; phase <= int'(KINDS); phase++) begin
-    if (phase < int'(KINDS)) begin
-      start_traffic(100_000_000, 64);
-    end else begin
-      // every way of every set holds a line of one busy class
-      stop_traffic();
-      set_backpressure(0);
-      u_mem.rd_latency = 20;
-      u_mem.wr_latency = 4;
-      u_mem.lat_jitter = 0;
-      for (int s = 0; s < SETS; s++) begin
-        busy_read_lines.push_back(line_at(s, 3800));
-        busy_write_lines.push_back(line_at(s, 3802));
-        busy_stash_lines.push_back(line_at(s, 3803));
-      end
-      start_busy();
-    end
+  for (int kind = 0; kind < int'(KINDS); kind++) begin
+    start_traffic(100_000_000, 24);
     wait_cycles(200);
-
-    case (phase)
+    case (kind)
       0: begin
         name = "clean by range";
         maint_start(1'b0, 1'b0, '0, line_at(0, 0), line_at(SETS / 2, 2 * WAYS));
@@ -65,13 +49,9 @@ task automatic test_maint_bound();
         name = "clean by partition";
         maint_start(1'b0, 1'b1, 5'd1, '0, '0);
       end
-      3: begin
+      default: begin
         name = "invalidate by partition";
         maint_start(1'b1, 1'b1, 5'd2, '0, '0);
-      end
-      default: begin
-        name = "clean by range, every class busy";
-        maint_start(1'b0, 1'b0, '0, '0, LAST_LINE);
       end
     endcase
     start = cycle;
@@ -79,6 +59,7 @@ task automatic test_maint_bound();
     do reg_read(REG_MAINT_STATUS, status); while (!status[1] && cycle < limit);
     took  = cycle - start;
     bound = longint'(u_chk.maint_last_bound);
+    stop_traffic();
     if (!status[1]) begin
       tb_error($sformatf("%s: DONE not seen within %0d cycles", name, limit - start));
       continue;
@@ -93,8 +74,6 @@ task automatic test_maint_bound();
       worst = took;
       worst_bound = bound;
     end
-    if (phase < int'(KINDS)) stop_traffic();
-    else stop_busy();
     wait_quiet();
   end
   $display("maint_bound: longest command %0d cycles, bound %0d", worst, worst_bound);

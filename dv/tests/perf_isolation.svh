@@ -9,9 +9,15 @@ task automatic test_perf_isolation();
   localparam logic [PID_W-1:0] PID_A = 5'd2;
   localparam logic [PID_W-1:0] PID_B = 5'd1;
   localparam int unsigned B_LINES_PER_SET = 3;  // 384 KiB over 2,048 sets of 64-byte lines
+  // Each partition keeps its own number of reads outstanding, so that B's load is the same in
+  // both phases and A's misses keep coming however busy the response channel is.
+  localparam int unsigned B_DEPTH = 16;
+  localparam int unsigned A_DEPTH = 96;
   logic [LINE_W-1:0] b_lines[$];
   int unsigned id;
   int unsigned a_count;
+  int unsigned b_count;
+  bit sent;
   int unsigned hits[2];
   int unsigned reads[2];
   real hit_rate[2];
@@ -20,7 +26,8 @@ task automatic test_perf_isolation();
 
   phase_name = '{"alone", "with A streaming"};
   u_core.keep_results = 1'b0;
-  u_mem.keep_logs = 1'b0;
+  u_core.clear_stats();
+  u_mem.keep_logs  = 1'b0;
   u_mem.rd_latency = 100;
   set_partition(PID_B, 16'h000F, 16'd0, 16'hFFFF, ENF_MASK, 1'b0);
   set_partition(PID_A, 16'hFFF0, 16'd0, 16'hFFFF, ENF_MASK, 1'b0);
@@ -32,6 +39,7 @@ task automatic test_perf_isolation();
     while (u_core.outstanding() >= 64) @(posedge clk);
     core_read(b_lines[i], PID_B, id, SRC_W'(i % 2));
   end
+  b_count = b_lines.size();
   u_core.wait_idle();
   wait_quiet(50);
 
@@ -49,16 +57,19 @@ task automatic test_perf_isolation();
         started = 1'b1;
         u_chk.clear_read_counts();
       end
-      if (phase == 1 && u_core.outstanding() < 96) begin
+      sent = 1'b0;
+      if (phase == 1 && a_count - u_core.rsp_by_pid[PID_A] < A_DEPTH) begin
         core_read(line_at(a_count % SETS, 1000 + a_count / SETS), PID_A, id,
                   SRC_W'(2 + a_count % 2));
         a_count++;
+        sent = 1'b1;
       end
-      if (u_core.outstanding() < (phase == 1 ? 112 : 16)) begin
+      if (b_count - u_core.rsp_by_pid[PID_B] < B_DEPTH) begin
         core_read(b_lines[$urandom_range(b_lines.size()-1)], PID_B, id, SRC_W'($urandom_range(1)));
-      end else begin
-        @(posedge clk);
+        b_count++;
+        sent = 1'b1;
       end
+      if (!sent) @(posedge clk);
     end
     hits[phase] = u_chk.read_hits[PID_B];
     reads[phase] = u_chk.read_hits[PID_B] + u_chk.read_misses[PID_B];
@@ -68,12 +79,12 @@ task automatic test_perf_isolation();
     $display(
         "perf_isolation: partition B %s: %0d reads answered in %0d cycles, %0d hits, hit rate %0.4f, mean read latency %0.1f cycles",
         phase_name[phase], reads[phase], WINDOW, hits[phase], hit_rate[phase], latency[phase]);
-    if (phase == 1)
-      $display(
-          "perf_isolation: partition A: %0d reads answered, %0d misses",
-          u_chk.read_hits[PID_A] + u_chk.read_misses[PID_A],
-          u_chk.read_misses[PID_A]
-      );
+    if (phase == 1) begin
+      $display("perf_isolation: partition A: %0d reads answered in %0d cycles, %0d misses",
+               u_chk.read_hits[PID_A] + u_chk.read_misses[PID_A], WINDOW, u_chk.read_misses[PID_A]);
+      tb_check(u_chk.read_misses[PID_A] >= WINDOW / 4, $sformatf(
+               "partition A streamed only %0d misses in the window", u_chk.read_misses[PID_A]));
+    end
     u_core.wait_idle();
   end
   tb_check(hit_rate[0] > 0.0, "partition B never hit alone, so the comparison means nothing");

@@ -61,14 +61,19 @@ task automatic test_random_traffic();
   quiescent_check();
 
   // MAINTENANCE UNDER TRAFFIC
-  // The MT weight is raised so that the four walks of the full array take less time.
+  // The MT weight is raised so that the walks of the full array take less time, and at full size
+  // odd seeds run two of the four kinds and even seeds the other two.
   reg_write(REG_ARB_WEIGHT, 32'h0000_8224);
   start_traffic(1_000_000, depth);
   wait_cycles(100);
-  maint_run(1'b0, 1'b0, '0, hot_lines[0], hot_lines[WAYS]);
-  maint_run(1'b1, 1'b1, 5'd2, '0, '0);
-  maint_run(1'b0, 1'b1, 5'd0, '0, '0);
-  maint_run(1'b1, 1'b0, '0, line_at(1, 0), line_at(SETS / 2, 2 * WAYS));
+  if (!full_size || seed % 2 == 1) begin
+    maint_run(1'b0, 1'b0, '0, hot_lines[0], hot_lines[WAYS]);
+    maint_run(1'b1, 1'b1, 5'd2, '0, '0);
+  end
+  if (!full_size || seed % 2 == 0) begin
+    maint_run(1'b0, 1'b1, 5'd0, '0, '0);
+    maint_run(1'b1, 1'b0, '0, line_at(1, 0), line_at(SETS / 2, 2 * WAYS));
+  end
   stop_traffic();
   reg_write(REG_ARB_WEIGHT, 32'h0000_1224);
   quiescent_check();
