@@ -300,11 +300,7 @@ Not checked
 Status
 ======
 
-Both modules pass Verilator 5.052 ``-Wall`` (waivers in the source, each with its reason) and
-slang. We ran them against a behavioural stand-in for the slice that never allocates, with random
-traffic on both request ports and with resets in mid-traffic. Those runs reported no error other
-than the expected missing allocations, and each of three faults put into the stand-in (a corrupted
-write-back byte, a lost write burst, a corrupted response bit) was reported. Three tests of the
-testbench (smoke, random traffic and credit classes) also ran against the stand-in, and only the
-missing allocations were reported. Allocation, eviction, maintenance, hints and error injection
-have therefore not been exercised, and nothing has yet run against the RTL.
+Before the RTL existed, both modules ran against a behavioural stand-in for the slice that never
+allocates, and each of three faults put into the stand-in (a corrupted write-back byte, a lost
+write burst, a corrupted response bit) was reported. Since then they have run in every top-level
+test against the RTL, with the results given in the test plan.

@@ -124,13 +124,15 @@ Tests
      - three resets under random traffic with backpressure, the last in a maintenance walk; an APB
        read of ``ID`` in the first cycle after each, a read accepted in the cycle after the first RD
        credit, ``MAINT_STATUS`` clear, then traffic resumes and the quiescent check passes
-   * - ``random_traffic``
-     - small, 4 seeds, full, 2 seeds
-     - reads, full and partial writes and stashes over hot sets that hold twice as many lines as
+   * - ``random_traffic``, ``random_traffic_full``
+     - small, 4 seeds; full, 2 seeds
+     - one test under two names, so that the full-size seeds can carry a known issue of their
+       own. Reads, full and partial writes and stashes over hot sets that hold twice as many lines as
        ways (4 sets small, 8 full) and lines spread over the array (16 small, 512 full), four
        partitions (way mask, quota, no-allocate), backpressure on every channel, AXI reordering,
        interleaving and jittered latency. Under traffic: way mask, quota, enforcement mode,
-       allocation policy and stash mode changed; clean and invalidate by range and by partition;
+       allocation policy and stash mode changed; clean and invalidate by range and by partition
+       (all four at the small size, two per seed at full size) with ``ARB_WEIGHT`` 0x8224;
        RRESP and BRESP errors on four lines. Then a phase with 300-cycle reads and 200-cycle
        writes over fresh lines. The test prints what the ports show of used-up resources (see
        Resource use) and fails unless every tracker and every write-back entry was seen busy and
@@ -270,8 +272,9 @@ Tests
        after a 2,000-cycle warm-up: lines per cycle on AXI R, at least 0.40
    * - ``perf_isolation``
      - full
-     - partition B with ways 0 to 3 and 6,144 lines (384 KiB, 3 per set), partition A with the
-       other 12 ways streaming misses, memory at 100 cycles. B's hit rate and mean read latency
+     - partition B with ways 0 to 3 and 6,144 lines (384 KiB, 3 per set) and 16 reads
+       outstanding, partition A with the other 12 ways streaming misses with 96 reads
+       outstanding, memory at 100 cycles. B's hit rate and mean read latency
        over 20,000 cycles after a 1,000-cycle warm-up, alone and with A. Each of B's reads answered
        in the window is counted once, as a miss when the reference model saw no tag hit or an AR
        of its line was in flight between its acceptance and its response, so reads in flight at
@@ -279,10 +282,10 @@ Tests
    * - ``maint_bound``
      - full
      - clean and invalidate, by range and by partition, each under random traffic on the core,
-       stash, hint and AXI ports (20% backpressure, memory at 100 cycles with up to 50 more for
-       reads), then a clean with the RD, WB and ST classes waiting at every pick; the cycles from
-       the command write to the first ``MAINT_STATUS`` read showing ``DONE``, against the bound
-       that the checker computes (see the checker note on the maintenance bound)
+       stash, hint and AXI ports (24 requests outstanding, 20% backpressure, memory at 100 cycles
+       for reads and 50 for writes with up to 50 more) with the reset weights; the cycles from the
+       command write to the first ``MAINT_STATUS`` read showing ``DONE``, against the bound that
+       the checker computes (see the reference model note, Maintenance bound)
    * - ``part_mode_changes``
      - small, 2 seeds
      - thirteen changes under traffic, none drained: way mask set, shrunk to one way and moved to
@@ -307,6 +310,40 @@ Tests
      - small
      - as ``ingress_starvation``, with back-to-back maintenance walks that keep the MT class
        waiting as well; the checker holds each walk to the completion bound
+
+Resource use
+------------
+
+``random_traffic`` prints what the ports show of used-up resources, over the whole test. An AXI
+read in flight holds a tracker and an AXI write in flight (AW to B) holds a write-back entry, so a
+count at the configured number shows that every one was busy. Trackers that wait for a B before
+their AR, and entries whose data is not yet in the line store, do not show, so the counts are
+lower bounds. Ways held by trackers show only as AXI reads in flight to one set, and a tracker
+stays open after its R until the fill is written, so the ports cannot show a full set. The return
+reasons of the commit record show it instead. The figures below come from runs of
+``random_traffic_full``, seeds 5 and 6, by ``dv/run_tests.sh``, the script of ``make test``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Resource
+     - Seed 5
+     - Seed 6
+   * - most AXI reads in flight (64 trackers), cycles with all 64
+     - 64, 200 cycles
+     - 64, 186 cycles
+   * - most AXI writes in flight (16 entries), cycles with all 16
+     - 16, 7,361 cycles
+     - 16, 6,803 cycles
+   * - most AXI reads in flight to one set (16 ways)
+     - 6
+     - 5
+   * - cycles with requests held for lack of a credit, RD, WB, ST
+     - 141, 192,133, 1,515
+     - 163, 192,209, 544
+   * - returns with ``RET_SET_FULL``, ``RET_TRK_FULL``, ``RET_WB_FULL``
+     - 155, 80, 5,209
+     - 42, 122, 5,202
 
 Sleeping requests
 -----------------
