@@ -321,7 +321,7 @@ command ran (from the start to the completion). A reset drops the command.
 Completion bound
 ----------------
 
-We derive the bound from the arbitration rules. It has not been measured at the top level. With
+We derive the bound from the arbitration rules. With
 ``N = SETS x WAYS`` operations, ``w`` the MT weight and ``W`` the sum of the four weights of
 ``ARB_WEIGHT`` (each 0 counted as 1), and ``R`` the cycles an operation holds one of the four
 maintenance entries of the ingress from acceptance to commit (about 6 without a return), the walk
@@ -340,3 +340,36 @@ last commit, the occupied write-back entries are written within ``L_W + 2 x WB_E
 At full size with the reset weights (``W = 9``, ``w = 1``), this is about 295,000 cycles (0.61 ms
 at 480 MHz) with every class busy, and about 49,000 cycles with no other traffic, plus the memory
 latencies of the returned operations.
+
+The checker of the top-level testbench computes this bound for every command of every test, with
+``R = 6``, the memory latencies it sees on the AXI port and 16 cycles for the start and the status
+update, and fails a test in which a read of ``MAINT_STATUS`` shows ``BUSY`` past it. The measured
+times below run from the command write to the first read that shows completion. The bound holds
+in the other tests of the test plan that run maintenance commands, but not in these runs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run (``make test``)
+     - Bound
+     - Measured
+   * - full size, no other traffic, reset weights (final clean of ``random_traffic_full``)
+     - about 298,000 (about 49,000 as derived for no traffic)
+     - 57,421 and 57,453
+   * - full size, random traffic, ``ARB_WEIGHT`` 0x8224 (``random_traffic_full``, seeds 5 and 6)
+     - 65,645 to 68,962
+     - 88,893 to 89,283
+   * - small size, every class waiting, ``ARB_WEIGHT`` 0x1111 (``arb_weights``)
+     - 286
+     - 261 to 272, and 347 for the first walk
+   * - small size, reads past the urgency threshold, ``ARB_WEIGHT`` 0xFFF1 (``maint_bound_urgent``)
+     - 226
+     - 371 to 391
+
+The checker applies ``N x W / w`` whether or not other classes have work, so the first row
+passes its check, but the walk takes 1.75 cycles per operation rather than the derived 1.5, which
+puts ``R`` nearer 7 than 6. Under random traffic a walk took 2.7 cycles per operation at
+``W / w = 2``. With urgent reads the MT class got about 16% of the picks against a weight share of
+33%. Urgent entries are served ahead of the round robin, which the derivation does not count, but
+the reads took only about 12% of the picks, so that alone does not explain the shortfall. The
+derivation above is left as it was, and these runs are listed as known issues.

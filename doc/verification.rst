@@ -590,6 +590,21 @@ The points not hit, with the condition that a test must reach:
 Status
 ======
 
-Every test of ``dv/tests/list.txt`` and every unit testbench configuration ran in one CI run of
-the current tree on a clean clone: 168 passed, and ``cex_single_reservation`` failed as a listed
-known issue (finding P3 of the design review).
+Before the tests of the audit, the maintenance bound check and the full-size random traffic were
+added, every test of ``dv/tests/list.txt`` and every unit testbench configuration ran in one CI run
+of the tree on a clean clone: 168 passed, and ``cex_single_reservation`` failed as a listed known
+issue (finding P3 of the design review). The coverage figures above come from that run.
+
+Since then the top-level tests have run by ``dv/run_tests.sh`` without coverage, and no full CI
+run, coverage or unit testbench run has been made:
+
+- every line of the small configuration: all passed except ``cex_single_reservation``,
+  ``arb_weights`` and ``maint_bound_urgent``, which are listed known issues;
+- at full size, ``reset_mid_traffic`` and ``perf_isolation`` passed, and both seeds of
+  ``random_traffic_full`` failed on the maintenance bound alone (a listed known issue).
+
+The fix of ``start_traffic`` in the testbench matters for the older tests too. The call used to
+return before the traffic process had started, so a test that then waited for the traffic to end
+did not wait, and phases meant to run one after the other overlapped. The earlier
+``perf_isolation`` held A to a limit on all outstanding reads that B's reads kept filled, so A sent
+reads only at the start of its phase and none were answered in the window.
