@@ -345,7 +345,8 @@ The checker of the top-level testbench computes this bound for every command of 
 ``R = 6``, the memory latencies it sees on the AXI port and 16 cycles for the start and the status
 update, and fails a test in which a read of ``MAINT_STATUS`` shows ``BUSY`` past it. The measured
 times below run from the command write to the first read that shows completion. The bound holds
-in the other tests of the test plan that run maintenance commands, but not in these runs:
+in ``maint_bound`` and in the other tests of the test plan that run maintenance commands, but not
+in the last three runs of the table, which are known issues.
 
 .. list-table::
    :header-rows: 1
@@ -353,6 +354,10 @@ in the other tests of the test plan that run maintenance commands, but not in th
    * - Run (``make test``)
      - Bound
      - Measured
+   * - full size, clean and invalidate by range and by partition, random traffic with 24 requests
+       outstanding, reset weights (``maint_bound``)
+     - 302,362 to 321,024
+     - 149,832 to 150,720
    * - full size, no other traffic, reset weights (final clean of ``random_traffic_full``)
      - about 298,000 (about 49,000 as derived for no traffic)
      - 57,421 and 57,453

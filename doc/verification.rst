@@ -600,8 +600,10 @@ run, coverage or unit testbench run has been made:
 
 - every line of the small configuration: all passed except ``cex_single_reservation``,
   ``arb_weights`` and ``maint_bound_urgent``, which are listed known issues;
-- at full size, ``reset_mid_traffic`` and ``perf_isolation`` passed, and both seeds of
-  ``random_traffic_full`` failed on the maintenance bound alone (a listed known issue).
+- at full size, ``reset_mid_traffic``, ``perf_isolation`` and ``maint_bound`` passed, and both
+  seeds of ``random_traffic_full`` failed on the maintenance bound alone (a listed known issue).
+  ``maint_bound`` took 752 s and ``random_traffic_full`` about 185 s of wall time each on a loaded
+  machine, against the 900 s limit of a run.
 
 The fix of ``start_traffic`` in the testbench matters for the older tests too. The call used to
 return before the traffic process had started, so a test that then waited for the traffic to end
