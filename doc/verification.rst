@@ -142,16 +142,24 @@ Tests
        cycle their credit allows, a maintenance command written during the walk (at full size)
        held and run
    * - ``reset_mid_traffic``
-     - small, 2 seeds
+     - small, 2 seeds, full
      - three resets under random traffic with backpressure, the last in a maintenance walk; an APB
        read of ``ID`` in the first cycle after each, a read accepted in the cycle after the first RD
        credit, ``MAINT_STATUS`` clear, then traffic resumes and the quiescent check passes
-   * - ``random_traffic``
-     - small, 4 seeds
-     - 4,000 reads, full and partial writes and stashes over 4 hot sets and a few spread lines,
-       four partitions (way mask, quota, no-allocate), backpressure on every output channel, AXI
-       reordering, interleaving and jittered latency, way mask, quota and stash mode changed
-       under traffic, then quiescent and memory checks
+   * - ``random_traffic``, ``random_traffic_full``
+     - small, 4 seeds; full, 2 seeds
+     - one test under two names, so that the full-size seeds can carry a known issue of their
+       own. Reads, full and partial writes and stashes over hot sets that hold twice as many lines as
+       ways (4 sets small, 8 full) and lines spread over the array (16 small, 512 full), four
+       partitions (way mask, quota, no-allocate), backpressure on every channel, AXI reordering,
+       interleaving and jittered latency. Under traffic: way mask, quota, enforcement mode,
+       allocation policy and stash mode changed; clean and invalidate by range and by partition
+       (all four at the small size, two per seed at full size) with ``ARB_WEIGHT`` 0x8224;
+       RRESP and BRESP errors on four lines. Then a phase with 300-cycle reads and 200-cycle
+       writes over fresh lines. The test prints what the ports show of used-up resources (see
+       Resource use) and fails unless every tracker and every write-back entry was seen busy and
+       a miss was returned for a full set. Quiescent checks after each phase, memory check at
+       the end
    * - ``corner_set_all_held``
      - full
      - 16 read misses to one set with R held, then a 17th: exactly 16 ARs until a fill returns
@@ -286,10 +294,78 @@ Tests
        after a 2,000-cycle warm-up: lines per cycle on AXI R, at least 0.40
    * - ``perf_isolation``
      - full
-     - partition B with ways 0 to 3 and 6,144 lines (384 KiB, 3 per set), partition A with the
-       other 12 ways streaming misses; B's hit rate over 20,000 cycles alone and with A, from the
-       ``HIT_COUNT`` register, which only B can raise because A never reads a line twice; with A it
-       must be at least 95% of B alone
+     - partition B with ways 0 to 3 and 6,144 lines (384 KiB, 3 per set) and 16 reads
+       outstanding, partition A with the other 12 ways streaming misses with 96 reads
+       outstanding, memory at 100 cycles. B's hit rate and mean read latency
+       over 20,000 cycles after a 1,000-cycle warm-up, alone and with A. Each of B's reads answered
+       in the window is counted once, as a miss when the reference model saw no tag hit or an AR
+       of its line was in flight between its acceptance and its response, so reads in flight at
+       the window edges cannot skew the rate. With A the rate must be at least 95% of B alone
+   * - ``maint_bound``
+     - full
+     - clean and invalidate, by range and by partition, each under random traffic on the core,
+       stash, hint and AXI ports (24 requests outstanding, 20% backpressure, memory at 100 cycles
+       for reads and 50 for writes with up to 50 more) with the reset weights; the cycles from the
+       command write to the first ``MAINT_STATUS`` read showing ``DONE``, against the bound that
+       the checker computes (see the reference model note, Maintenance bound)
+   * - ``part_mode_changes``
+     - small, 2 seeds
+     - thirteen changes under traffic, none drained: way mask set, shrunk to one way and moved to
+       disjoint ways, quota set and lowered below the occupancy, enforcement mode off, way mask
+       and quota, no-allocate set and cleared, stash mode off, LLC only and LLC plus hint. A
+       quiescent check and a read of every ``OCC`` register after each change
+   * - ``stash_quota_hints``
+     - small
+     - full-line stash misses to a partition at and over its maximum in way-mask and in quota
+       mode: written through once, no hint, occupancy unchanged; a read sent as soon as each hint
+       arrives hits with the stash data and sends no AR; 2,000 requests with hints run to their
+       end while the hint channel is held, the queue drops and counts, and at most 32 hints come
+       out after the release
+   * - ``ingress_starvation``
+     - small
+     - ``ARB_WEIGHT`` 0xFFF1 with reads, full-line writes and stashes that hit on distinct lines,
+       for 20,000 cycles. From each request's acceptance to its first commit record less four
+       cycles, every wait must be at most the issue bound of 163 eligible cycles plus 4 cycles that
+       we allow from acceptance to the first eligible cycle, and some reads must wait more than 128
+       cycles
+   * - ``maint_bound_urgent``
+     - small
+     - as ``ingress_starvation``, with back-to-back maintenance walks that keep the MT class
+       waiting as well; the checker holds each walk to the completion bound
+
+Resource use
+------------
+
+``random_traffic`` prints what the ports show of used-up resources, over the whole test. An AXI
+read in flight holds a tracker and an AXI write in flight (AW to B) holds a write-back entry, so a
+count at the configured number shows that every one was busy. Trackers that wait for a B before
+their AR, and entries whose data is not yet in the line store, do not show, so the counts are
+lower bounds. Ways held by trackers show only as AXI reads in flight to one set, and a tracker
+stays open after its R until the fill is written, so the ports cannot show a full set. The return
+reasons of the commit record show it instead. The figures below come from runs of
+``random_traffic_full``, seeds 5 and 6, by ``dv/run_tests.sh``, the script of ``make test``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Resource
+     - Seed 5
+     - Seed 6
+   * - most AXI reads in flight (64 trackers), cycles with all 64
+     - 64, 200 cycles
+     - 64, 186 cycles
+   * - most AXI writes in flight (16 entries), cycles with all 16
+     - 16, 7,361 cycles
+     - 16, 6,803 cycles
+   * - most AXI reads in flight to one set (16 ways)
+     - 6
+     - 5
+   * - cycles with requests held for lack of a credit, RD, WB, ST
+     - 141, 192,133, 1,515
+     - 163, 192,209, 544
+   * - returns with ``RET_SET_FULL``, ``RET_TRK_FULL``, ``RET_WB_FULL``
+     - 155, 80, 5,209
+     - 42, 122, 5,202
 
 Sleeping requests
 -----------------
@@ -347,6 +423,60 @@ Requirements and review findings
    * - performance targets
      - ``perf_read_hits``, ``perf_stream_miss``, ``perf_isolation``
 
+Partition, stash and ingress audit
+==================================
+
+We went through the partition, stash and ingress requirements and the interface specification
+item by item, and looked for a top-level test that checks each at the ports. Where none did, the
+test named in the second column was added for it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Checked by
+   * - enforcement mode, way mask, quota and allocation policy changed under traffic without
+       draining
+     - ``part_mode_changes``, ``random_traffic``
+   * - stash mode changed under traffic
+     - ``part_mode_changes``, ``random_traffic``, ``stash_mode_accept``
+   * - no allocation outside the way mask, through every change
+     - the checker (way mask and quota checks) in every test
+   * - occupancy counters equal the valid lines per partition at every quiescent point
+     - the checker's quiescent check, after each change in ``part_mode_changes`` and after each
+       phase of ``random_traffic``
+   * - a shrunken mask leaves lines in place, and no dirty data is lost
+     - ``corner_mask_shrink``, memory checks of ``part_mode_changes`` and ``random_traffic``
+   * - stash write to a line whose eviction is in flight
+     - ``corner_stash_evict``
+   * - way-mask shrink while dirty lines in the removed ways are hit
+     - ``corner_mask_shrink``
+   * - victim choice favors partitions over their maximum
+     - not checked at the ports (see the reference model note, Not checked)
+   * - credits per class, and a full RD class while write-backs flow
+     - ``credits_classes``, ``credit_return``, ``reset_first_cycle``
+   * - arbitration weights
+     - ``arb_weights``
+   * - starvation bound of 128 + N - 1 eligible cycles
+     - ``ingress_starvation``
+   * - misrouted requests: ERR, log, count, interrupt, and the check off
+     - ``credits_classes``
+   * - stash at or over the maximum written through without allocating, in every enforcement
+       mode
+     - ``stash_modes`` (mode off), ``stash_quota_hints`` (way mask, quota)
+   * - stash allocation ignores no-allocate
+     - ``stash_modes``
+   * - hint only after the stash's data is in the cache
+     - ``stash_quota_hints`` (a read sent on the hint hits without an AR), the checker's hint check
+   * - equal hints merged
+     - ``stash_modes``
+   * - a full 32-entry queue drops and counts
+     - ``stash_modes``, ``stash_quota_hints``
+   * - a stalled hint channel never stalls a request
+     - ``stash_quota_hints``
+   * - retry queue for set conflicts and a full tracker pool, without starvation
+     - ``p1_line_sleeper``, ``p2_set_sleeper``, ``cex_single_reservation``, ``random_traffic``
+
 Cover points
 ============
 
@@ -375,7 +505,12 @@ than 16 bursts in flight):
 - RD credits returned while every response is held, and WB and ST credits held back by their
   completions (``credit_return``);
 - all four arbitrated classes waiting at every pick, under four weight settings
-  (``arb_weights``).
+  (``arb_weights``);
+- reads waiting past the urgency threshold (``ingress_starvation``);
+- at full size, every tracker and every write-back entry with its AXI burst in flight, and a miss
+  returned because every way of its set was held (``random_traffic``);
+- stashes at and over the maximum in way-mask and quota modes, and a full hint queue while the
+  hint channel is held (``stash_quota_hints``).
 
 Line and branch coverage
 ========================
@@ -477,6 +612,23 @@ The points not hit, with the condition that a test must reach:
 Status
 ======
 
-Every test of ``dv/tests/list.txt`` and every unit testbench configuration ran in one CI run of
-the current tree on a clean clone: 168 passed, and ``cex_single_reservation`` failed as a listed
-known issue (finding P3 of the design review).
+Before the tests of the audit, the maintenance bound check and the full-size random traffic were
+added, every test of ``dv/tests/list.txt`` and every unit testbench configuration ran in one CI run
+of the tree on a clean clone: 168 passed, and ``cex_single_reservation`` failed as a listed known
+issue (finding P3 of the design review). The coverage figures above come from that run.
+
+Since then the top-level tests have run by ``dv/run_tests.sh`` without coverage, and no full CI
+run, coverage or unit testbench run has been made:
+
+- every line of the small configuration: all passed except ``cex_single_reservation``,
+  ``arb_weights`` and ``maint_bound_urgent``, which are listed known issues;
+- at full size, ``reset_mid_traffic``, ``perf_isolation`` and ``maint_bound`` passed, and both
+  seeds of ``random_traffic_full`` failed on the maintenance bound alone (a listed known issue).
+  ``maint_bound`` took 752 s and ``random_traffic_full`` about 185 s of wall time each on a loaded
+  machine, against the 900 s limit of a run.
+
+The fix of ``start_traffic`` in the testbench matters for the older tests too. The call used to
+return before the traffic process had started, so a test that then waited for the traffic to end
+did not wait, and phases meant to run one after the other overlapped. The earlier
+``perf_isolation`` held A to a limit on all outstanding reads that B's reads kept filled, so A sent
+reads only at the start of its phase and none were answered in the window.
