@@ -379,16 +379,18 @@ module awl_formal_check
 `ifdef AWL_FORMAL_TRK
       a_one_tracker_per_line : assert (trk_clash == '0);
 `endif
-`ifdef AWL_FORMAL_WB
+`ifdef AWL_FORMAL_WB_EVICT
       a_wb_evict_written : assert (!evict_dirty || evict_written);
       a_wb_install_evicts : assert (!install_on_dirty || i_commit.evict);
       a_wb_hit_found : assert (!live_hit || hit_found);
+`endif
+`ifdef AWL_FORMAL_WB_ENTRY
       a_wb_aw_owed : assert (!aw_fire || aw_owed);
       a_wb_w_owed : assert (!w_fire || w_owed);
       a_wb_b_owed : assert (!b_fire || b_owed);
       a_wb_free_after_b : assert (freed_early == '0);
 `endif
-`ifdef AWL_FORMAL_REACH
+`ifdef AWL_FORMAL_REACH_TRAFFIC
       a_reach_traffic : assert (!(reach_evict_r && reach_b_r && reach_read_r));
 `endif
 `ifdef AWL_FORMAL_PROGRESS
