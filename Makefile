@@ -41,12 +41,17 @@ lint-slang-%: $(RTL_F)
 lint-slang-syn: $(SYN_F)
 	slang -q -Werror --top $(TOP) -f $(SYN_F)
 
-# The formal harness, as simulation sees it and as the proofs read it
-FORMAL_SV := formal/awl_formal_check.sv formal/awl_formal_top.sv
+# The formal harnesses, as simulation sees them and as the proofs read them
+FORMAL_SV := formal/awl_formal_check.sv formal/awl_formal_top.sv formal/awl_formal_trk.sv \
+	formal/awl_formal_wb.sv
+FORMAL_TOPS := awl_formal_top awl_formal_trk awl_formal_wb
 
 lint-formal: $(RTL_F)
-	verilator --lint-only -Wall --quiet --top-module awl_formal_top $(VLT) -f $(RTL_F) $(FORMAL_SV)
-	slang -q -Werror --top awl_formal_top -D FORMAL -f $(RTL_F) $(FORMAL_SV)
+	for top in $(FORMAL_TOPS); do \
+		verilator --lint-only -Wall --quiet --top-module $$top $(VLT) formal/verilator.vlt -f $(RTL_F) \
+			$(FORMAL_SV); \
+		slang -q -Werror --top $$top -D FORMAL -f $(RTL_F) $(FORMAL_SV); \
+	done
 
 # The synthesis list is the simulation list with the macro-tiled RAM wrapper,
 # followed by the macro models.
@@ -90,16 +95,17 @@ mutants:
 	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS) $(MUTANT_ARGS)
 
 # FORMAL
-# Bounded proofs of the whole slice at 4 sets, 4 ways and 4 trackers. sby fails on a
-# counterexample, an undecided task or a missing tool; reach must fail, as its file says.
-FORMAL_TASKS := trk_line wb_lost progress reach
+# Proofs at 4 sets, 4 ways and 4 trackers. sby fails on a counterexample, an undecided proof,
+# an unreached cover or a time-out, and the reach tasks must fail, as the sby file says.
+FORMAL_TASKS ?= trk trk_cover wb wb_cover evict evict_reach progress progress_reach
+FORMAL_JOBS ?= 3
 
 formal:
-	@for tool in sby yosys yosys-abc; do \
+	@for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2; do \
 		command -v $$tool >/dev/null || { echo "formal: $$tool not found"; exit 1; }; \
 	done
 	mkdir -p $(BUILD_DIR)/formal
-	sby -f --sequential --prefix $(BUILD_DIR)/formal/awl formal/awl.sby $(FORMAL_TASKS)
+	sby -f -j $(FORMAL_JOBS) --prefix $(BUILD_DIR)/formal/awl formal/awl.sby $(FORMAL_TASKS)
 
 # PROTOCOL MODELS
 model:

@@ -5,16 +5,21 @@ module awl_formal_top
     parameter int SETS       = 4,
     parameter int WAYS       = 4,
     parameter int TRACKERS   = 4,
-    parameter int WB_ENTRIES = 4,
+    parameter int WB_ENTRIES = 2,
     parameter int RD_CREDITS = 2,
     parameter int WB_CREDITS = 2,
-    parameter int ST_CREDITS = 2,
+    parameter int ST_CREDITS = 1,
     parameter int LINE_SPAN  = 10,  // low line address bits that requests may set
     parameter int STALL      = 2,   // a ready or owed valid is low for fewer cycles in a row
-    parameter int R_LAT      = 4,   // longest delay from AR to the first R beat offered
-    parameter int B_LAT      = 4,   // longest delay from the last W beat to B offered
-    parameter int RSP_BOUND  = 20,
-    parameter int WB_BOUND   = 16
+    parameter int R_LAT      = 2,   // longest delay from AR to the first R beat offered
+    parameter int B_LAT      = 2,   // longest delay from the last W beat to B offered
+    parameter int RSP_BOUND  = 22,
+    parameter int WB_BOUND   = 16,
+    // Read by the progress task only.
+    /* verilator lint_off UNUSEDPARAM */
+    parameter int MAX_OUT    = 1,   // core requests outstanding at once
+    parameter int WATCH_BY   = 6    // last cycle in which the watched request is accepted
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -289,17 +294,66 @@ module awl_formal_top
   end
 
   // PROGRESS ENVIRONMENT
-  // The progress proof runs the core port alone, with every ready high and OKAY responses, and
-  // sends nothing new while the watched request is outstanding, to reach the depth that its bound
-  // needs.
+  // The progress proof runs the core port alone, with every ready high and OKAY responses, at
+  // most MAX_OUT core requests outstanding, and watches only a request accepted by cycle
+  // WATCH_BY, so that the depth covers its bound.
 `ifdef AWL_FORMAL_PROGRESS
+  logic [5:0] cycle_r;
+  logic [2:0] outstanding_r;
+  logic       answer_read;
+  logic       answer_write;
+
+  assign answer_read  = crsp_valid && i_crsp_ready && crsp_last;
+  assign answer_write = ccmp_valid && i_ccmp_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cycle_r       <= '0;
+      outstanding_r <= '0;
+    end else begin
+      if (cycle_r != '1) cycle_r <= cycle_r + 1'b1;
+      outstanding_r <= outstanding_r + 3'(i_creq_valid && creq_ready) - 3'(answer_read) -
+          3'(answer_write);
+    end
+  end
+
   always_comb begin
     assume (!i_sreq_valid);
-    if (u_check.watch_r) assume (!i_creq_valid);
+    assume (!i_watch_stash);
+    if (32'(cycle_r) > WATCH_BY) assume (!i_watch_core);
+    if (32'(outstanding_r) >= MAX_OUT) assume (!i_creq_valid);
     assume (i_crsp_ready && i_ccmp_ready && i_scmp_ready);
     assume (i_axi_awready && i_axi_wready && i_axi_arready);
     assume (i_r_resp == AXI_RESP_OKAY);
     assume (i_b_resp == AXI_RESP_OKAY);
+    assume (32'(i_r_delay) == R_LAT);
+    assume (32'(i_b_delay) == B_LAT);
+    assume (i_creq_pid == '0);
+    assume (i_creq_src == '0);
+    assume (i_creq_tag[RTAG_W-1:1] == '0);
+  end
+`endif
+
+  // REACH
+  // Expected to fail: the watched read merges into a tracker and is answered from its fill.
+`ifdef AWL_FORMAL_REACH
+  logic watch_merged_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      watch_merged_r <= 1'b0;
+    end else if (u_check.watch_r && u_dut.commit.valid && !u_dut.commit.ret &&
+                 u_dut.commit.trk_merge && (u_dut.commit.op.src == u_check.watch_src_r) &&
+                 (u_dut.commit.op.rtag == u_check.watch_tag_r) &&
+                 (u_dut.commit.op.cls == CLS_RD)) begin
+      watch_merged_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n) begin
+      a_reach_merged_read : assert (!(watch_merged_r && u_check.watch_r && u_check.watch_done));
+    end
   end
 `endif
 

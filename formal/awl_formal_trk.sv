@@ -6,7 +6,11 @@ module awl_formal_trk
     parameter int SETS       = 4,
     parameter int WAYS       = 4,
     parameter int TRACKERS   = 4,
-    parameter int WB_ENTRIES = 4
+    parameter int WB_ENTRIES = 4,
+    // Read by the eviction tasks only.
+    /* verilator lint_off UNUSEDPARAM */
+    parameter int LINE_SPAN  = 4   // low line address bits that operations may set
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -405,6 +409,16 @@ module awl_formal_trk
     end
   end
 
+  // EVICTION ENVIRONMENT
+  // The bounded eviction tasks draw lines from the low LINE_SPAN bits, so that operations meet
+  // on sets and lines within the depth.
+`ifdef AWL_FORMAL_EVICT_ENV
+  always_comb begin
+    assume (i_issue_op.line[LINE_W-1:LINE_SPAN] == '0);
+    assume ((i_issue_op.src == '0) && (i_issue_op.rtag == '0) && (i_issue_op.core == '0));
+  end
+`endif
+
   // REACH
   // Expected to fail: a dirty line is evicted into a write-back entry.
 `ifdef AWL_FORMAL_EVICT_REACH
@@ -416,7 +430,7 @@ module awl_formal_trk
 `endif
 
   // COVER
-  // Two trackers open at once on one set, and a read merged into an open tracker.
+  // Two trackers open at once on one set.
   logic same_set_open;
 
   assign same_set_open = !trk_free[0] && !trk_free[1] && (u_trk.line_r[0][$clog2(
@@ -428,7 +442,6 @@ module awl_formal_trk
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
       c_two_open_one_set : cover (same_set_open);
-      c_merge : cover (commit.valid && !commit.ret && commit.trk_merge);
     end
   end
 
