@@ -18,7 +18,7 @@ module awl_formal_top
     // Read by the progress task only.
     /* verilator lint_off UNUSEDPARAM */
     parameter int MAX_OUT    = 1,   // core requests outstanding at once
-    parameter int WATCH_BY   = 6    // last cycle in which the watched request is accepted
+    parameter int WATCH_BY   = 5    // last cycle in which the watched request is accepted
     /* verilator lint_on UNUSEDPARAM */
 ) (
     input logic i_clk,
