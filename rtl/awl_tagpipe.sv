@@ -711,6 +711,17 @@ module awl_tagpipe
   endproperty
   assert property (p_way_in_range)
   else $error("awl_tagpipe: maintenance way outside the set");
+
+  property p_issue_op_legal;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    i_issue_valid |->
+        ((i_issue_op.op inside {OP_READ, OP_WRITE_FULL, OP_WRITE_PART, OP_CLEAN, OP_INVALIDATE,
+                                OP_FILL_ERR}) &&
+         ((i_issue_op.cls == CLS_MT) == (i_issue_op.op inside {OP_CLEAN, OP_INVALIDATE})) &&
+         ((i_issue_op.cls == CLS_IN) == (i_issue_op.op == OP_FILL_ERR)));
+  endproperty
+  assert property (p_issue_op_legal)
+  else $error("awl_tagpipe: operation %0d issued in class %0d", i_issue_op.op, i_issue_op.cls);
 `endif
 
 endmodule
