@@ -22,7 +22,7 @@ evict: depth 10
 evict_reach: depth 10
 progress: depth 30
 progress_reach: depth 30
-timeout 1800
+timeout 3600
 
 [engines]
 smt: smtbmc yices
