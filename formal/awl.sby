@@ -34,7 +34,7 @@ evict: read_slang -D SYNTHESIS -D FORMAL -D AWL_FORMAL_WB_EVICT -D AWL_FORMAL_EV
 evict_reach: read_slang -D SYNTHESIS -D FORMAL -D AWL_FORMAL_EVICT_ENV -D AWL_FORMAL_EVICT_REACH --top awl_formal_trk -f rtl/awl.f awl_formal_check.sv awl_formal_trk.sv
 wb_harness: read_slang -D SYNTHESIS -D FORMAL -D AWL_FORMAL_WB_ENTRY --top awl_formal_wb -f rtl/awl.f awl_formal_check.sv awl_formal_wb.sv
 progress: read_slang -D SYNTHESIS -D FORMAL -D AWL_FORMAL_PROGRESS --top awl_formal_top -f rtl/awl.f awl_formal_check.sv awl_formal_top.sv
-progress_reach: read_slang -D SYNTHESIS -D FORMAL -D AWL_FORMAL_PROGRESS -D AWL_FORMAL_REACH -G MAX_OUT=2 --top awl_formal_top -f rtl/awl.f awl_formal_check.sv awl_formal_top.sv
+progress_reach: read_slang -D SYNTHESIS -D FORMAL -D AWL_FORMAL_PROGRESS -D AWL_FORMAL_REACH --top awl_formal_top -f rtl/awl.f awl_formal_check.sv awl_formal_top.sv
 trk_harness: prep -flatten -top awl_formal_trk
 wb_harness: prep -flatten -top awl_formal_wb
 slice_harness: prep -flatten -top awl_formal_top

@@ -335,24 +335,24 @@ module awl_formal_top
 `endif
 
   // REACH
-  // Expected to fail: the watched read merges into a tracker and is answered from its fill.
+  // Expected to fail: the watched read misses, takes a tracker and is answered from its fill.
 `ifdef AWL_FORMAL_REACH
-  logic watch_merged_r;
+  logic watch_filled_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      watch_merged_r <= 1'b0;
+      watch_filled_r <= 1'b0;
     end else if (u_check.watch_r && u_dut.commit.valid && !u_dut.commit.ret &&
-                 u_dut.commit.trk_merge && (u_dut.commit.op.src == u_check.watch_src_r) &&
+                 u_dut.commit.trk_alloc && (u_dut.commit.op.src == u_check.watch_src_r) &&
                  (u_dut.commit.op.rtag == u_check.watch_tag_r) &&
                  (u_dut.commit.op.cls == CLS_RD)) begin
-      watch_merged_r <= 1'b1;
+      watch_filled_r <= 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
-      a_reach_merged_read : assert (!(watch_merged_r && u_check.watch_r && u_check.watch_done));
+      a_reach_read_filled : assert (!(watch_filled_r && u_check.watch_r && u_check.watch_done));
     end
   end
 `endif
