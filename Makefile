@@ -98,7 +98,7 @@ mutants:
 # Proofs at 4 sets, 4 ways and 4 trackers. sby fails on a counterexample, an undecided proof,
 # an unreached cover or a time-out, and the reach tasks must fail, as the sby file says.
 FORMAL_TASKS ?= trk trk_cover wb wb_cover evict evict_reach progress progress_reach
-FORMAL_JOBS ?= 3
+FORMAL_JOBS ?= $(shell nproc)
 
 formal:
 	@for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2; do \
