@@ -2,19 +2,46 @@
 Formal proofs
 =============
 
-We check the three properties of the requirements on the whole slice, ``awl_top`` with
-``SETS = 4``, ``WAYS = 4``, ``TRACKERS = 4``, ``WB_ENTRIES = 4`` and two credits in each of the RD,
-WB and ST classes. Every unit is present and unchanged. The harness ``formal/awl_formal_top.sv``
-drives the ports from a legal environment, and the checker ``formal/awl_formal_check.sv`` watches
-the commit record, the tracker and write-back free vectors, the AXI write channels and the core
-and stash ports. The checker keeps its own records, so a property never trusts the state that it
-checks.
+We prove the three properties of the requirements with SymbiYosys at ``SETS = 4``, ``WAYS = 4``
+and ``TRACKERS = 4``. One tracker per line and the accounting of write-back entries are proved
+for every reachable state by k-induction, each on a harness of the two units that the property
+depends on. The eviction half of "no write-back lost" and the response bound are bounded model
+checks, the first on the tag pipeline harness and the second on the whole slice.
 
-``make formal`` runs the four tasks of ``formal/awl.sby`` with SymbiYosys. Yosys reads the RTL
-through ``rtl/awl.f`` with ``read_slang``, simulates the reset cycle and keeps its result as the
-initial state (``sim -w``), so registers without a reset start from any value. Each task is a
-bounded model check with ``abc bmc3`` on the bit-level model. Work directories go to
-``build/formal/``.
+``make formal`` runs every task of ``formal/awl.sby``, ``FORMAL_JOBS`` processes at a time (one
+per core by default), with work directories under ``build/formal/``. Yosys reads the RTL through
+``rtl/awl.f`` with ``read_slang`` and ``SYNTHESIS`` defined, so the simulation assertions of the
+units are not part of the proofs. The target fails on a counterexample, an induction that does
+not close, an unreached cover, a reach task that does not fail, a missing tool, or a task that
+runs past its time-out of one hour. The time-out is long because the machines are shared, and it
+only catches a hang.
+
+Harnesses
+=========
+
+.. list-table::
+   :header-rows: 1
+
+   * - Harness
+     - Units
+     - Driven by the harness
+   * - ``formal/awl_formal_trk.sv``
+     - ``awl_tagpipe``, ``awl_mshr_trk``
+     - the issue port under the issue rules, the partition, data bank and configuration inputs
+       (free), the write-back entries (free), fill and close events under the tracker rules
+   * - ``formal/awl_formal_wb.sv``
+     - ``awl_mshr_wb``, ``awl_axi``
+     - the commit record under the tag pipeline's write-back rules, line store readiness and
+       forward reads under the line store rules, a line store that returns each beat as its
+       entry and beat number, AXI AW and W ready (free), B once per burst after its last W beat
+   * - ``formal/awl_formal_top.sv``
+     - ``awl_top``
+     - the core port under the credit rules, an AXI memory, the stash and APB ports idle
+
+The checker ``formal/awl_formal_check.sv`` holds the properties. It watches the commit record,
+the tracker and write-back free vectors, the AXI write channels and the core and stash ports, and
+keeps its own records, so a property never trusts the state that it checks. Every harness uses it
+with the same ports that the testbench connects.
 
 Properties
 ==========
@@ -25,99 +52,179 @@ Properties
    * - Task
      - Assertion
      - Says
-   * - ``trk_line``
+   * - ``trk``
      - ``a_one_tracker_per_line``
-     - no two open trackers hold the same line address. A tracker's line is taken from the
-       commit that allocated it, and it is open while its bit of ``o_trk_free`` is low
-   * - ``wb_lost``
-     - ``a_wb_evict_written``
-     - a commit that evicts a dirty line allocates a write-back entry for that line and reads the
-       line into the entry's store
-   * - ``wb_lost``
-     - ``a_wb_install_evicts``
-     - a line is installed over a dirty line only by a commit that evicts it
-   * - ``wb_lost``
-     - ``a_wb_hit_found``
-     - a hit names a way that holds its line, so the shadow of the tag array stays exact
-   * - ``wb_lost``
+     - no two open trackers hold the same line address. A tracker's line is taken from the commit
+       that allocated it, and it is open while its bit of ``o_trk_free`` is low
+   * - ``wb``
      - ``a_wb_aw_owed``
      - every AW is owed: its entry was allocated by a commit and has sent no AW since, and the
        address is the entry's line
-   * - ``wb_lost``
+   * - ``wb``
      - ``a_wb_w_owed``
      - every W beat belongs to an accepted AW, two beats per burst in AW order, ``WLAST`` on the
        second
-   * - ``wb_lost``
+   * - ``wb``
+     - ``a_wb_w_data`` (harness)
+     - every W beat carries the line store beat of the entry whose burst is due
+   * - ``wb``
      - ``a_wb_b_owed``
      - every B names an entry whose AW and W have been sent and that has had no B yet
-   * - ``wb_lost``
+   * - ``wb``
      - ``a_wb_free_after_b``
      - a write-back entry is freed only after its B
+   * - ``evict``
+     - ``a_wb_evict_written``
+     - a commit that evicts a dirty line allocates a write-back entry for that line and reads the
+       line into the entry's store
+   * - ``evict``
+     - ``a_wb_install_evicts``
+     - a line is installed over a dirty line only by a commit that evicts it
+   * - ``evict``
+     - ``a_wb_hit_found``
+     - a hit names a way that holds its line, so the checker's shadow of the tag array stays exact
    * - ``progress``
      - ``a_rsp_within_bound``
-     - a core request is answered within ``RSP_BOUND`` cycles of its acceptance (the second
-       response beat of a read or reserved opcode, or the completion of a write)
+     - a watched core request is answered within ``RSP_BOUND`` cycles of its acceptance (the
+       second response beat of a read or reserved opcode, or the completion of a write)
    * - ``progress``
      - ``a_wb_within_bound``
      - a write-back entry gets its B within ``WB_BOUND`` cycles of the commit that allocated it
-   * - ``reach``
-     - ``a_reach_traffic``
-     - expected to fail: one trace holds a dirty eviction, a B and a watched read answered
 
-The shadow of the tag array holds, for every set and way, whether the way is valid, its line and
-whether it is dirty. Allocations, hits, write hits, cleans, evictions and parity repairs update it
-from the commit record alone. A parity repair drops a way without a write-back, which the interface
-specification allows and logs, so it is not counted as a loss.
+Together the ``evict`` and ``wb`` assertions say that no write-back is lost or duplicated. A dirty
+line leaves the cache only into a write-back entry of its own line, every AW is owed by such an
+entry and carries its line, the W burst that follows carries that entry's data, and an entry is
+freed only after one W burst and its B. The shadow of the tag array in the checker holds, for
+every set and way, whether the way is valid, its line and whether it is dirty. A parity repair
+drops a way without a write-back, which the interface specification allows and logs, so it is not
+counted as a loss.
 
-Together the ``wb_lost`` assertions say that no write-back is lost or duplicated. A dirty line
-leaves the cache only into a write-back entry of its own line, every AW is owed by such an entry
-and carries its line address, and an entry is freed only after one two-beat W burst and its B.
-The data carried by W is not checked, because the harness ties the write data to zero. The
-testbench scoreboard checks it. That every entry does send its AW and W is the bounded part,
-``a_wb_within_bound``.
+One tracker per line
+====================
 
-Environment
+The tag pipeline launches its tracker search in P1 and decides in P3, so a search does not see
+the commits of the three operations ahead of it. The issue rule of ``awl_ingress`` keeps those
+operations off the line, and so the tracker that the search missed cannot exist. The harness
+assumes that rule, and the induction is closed by these invariants, written as harness
+assertions:
+
+- ``a_trk_history_kept``: the harness's record of the last four issues agrees with the search
+  port (P1) and the commit port (P4), and a committed operation has the class of its opcode
+- ``a_trk_history_distinct``: no two non-maintenance operations in P1 to P4 share a line
+- ``a_trk_search_kept``: an operation in P2 whose line an open tracker holds got a search hit
+- ``a_trk_line_kept``: the checker's record of an open tracker's line is the tracker's own line
+- ``a_trk_in_kept``, ``a_trk_in_out_kept``: the invalidate of a failed fill held by the ingress
+  stand-in, or waiting in the tracker's output register, is that tracker's, with its line and way
+
+They refer to the harness, the checker and ``awl_mshr_trk``, and use only the ports of
+``awl_tagpipe``, so the proof does not depend on how the tag pipeline is built inside. The tag
+rows, the forwarding window and the victim choice take any value that the RTL can give, so the
+proof covers every tag state.
+
+Write-back accounting
+=====================
+
+The induction is closed by invariants that match the checker's obligations against the state of
+the units:
+
+- ``a_wb_entry_ok``: a busy entry is active in the checker with its line, an entry in
+  ``ENTRY_DATA_WAIT`` or ``ENTRY_DATA_READY`` has sent no AW, an issued entry is either in the AW
+  buffer of ``awl_axi`` or has sent its AW, an entry whose B is in the ``awl_axi`` output register
+  is still issued, and a draining entry has had its B
+- ``a_wb_aw_queue_ok``: the AW queue of ``awl_mshr_wb`` holds exactly the ready entries, each once
+- ``a_wb_skid_ok``: the AW buffer of ``awl_axi`` holds issued entries with their lines
+- ``a_wb_w_order_ok``: the checker's W order is the bursts whose line store reads are done,
+  followed by the W order FIFO of ``awl_axi``, and the W slot count matches the beats in flight
+- ``a_wb_beats_ok``: the beats in flight, oldest first, are consecutive beats of the checker's
+  W order, with their data and ``WLAST``
+- ``a_wb_b_ok``: a B in the ``awl_axi`` output register belongs to an issued entry that has had
+  its B on the AXI port
+
+Assumptions
 ===========
+
+Where a harness constrains a unit's inputs, the same rule is an assertion of the slice, so the
+top-level tests check it.
 
 .. list-table::
    :header-rows: 1
 
-   * - Interface
+   * - Harness
      - Assumption
-   * - reset
-     - one reset cycle before the trace starts, never again
-   * - ``i_slice_id``
-     - any value, constant
-   * - core and stash requests
-     - any opcode, partition, source and tag, and a line address below 1,024 (32 of those lines
-       map to the slice). A request is sent only with a credit of its class, counted as the
-       interface specification says
-   * - write data
-     - two beats per accepted write in request order, held until taken, never held back for
-       ``STALL`` cycles in a row while a beat is owed
-   * - response and completion ready, AXI AW, W and AR ready
-     - never low for ``STALL`` cycles in a row while valid is high
-   * - hint ready
-     - always high
-   * - AXI R
-     - at most one burst per ID, offered after a free delay of 0 to ``R_LAT`` cycles, bursts of
-       different IDs in any order with their beats interleaved, ``RRESP`` free on every beat
-   * - AXI B
-     - offered 0 to ``B_LAT`` cycles after the last W beat, in any order, ``BRESP`` free
-   * - APB
-     - idle, so registers and the partition table keep their reset values and no maintenance runs
-   * - watched request
-     - its source and tag are not reused on its answer channel until it is answered
+     - Checked in the slice by
+   * - ``trk``
+     - no issue during the initialization walk
+     - ``awl_tagpipe`` ``p_issue_after_init``
+   * - ``trk``
+     - no issue to a tag bank whose row write buffer is full
+     - ``awl_ingress`` ``p_issue_bank_open``
+   * - ``trk``
+     - no non-maintenance operation on the line of one in P1 to P4
+     - ``awl_ingress`` ``p_one_op_per_line``
+   * - ``trk``
+     - a legal opcode, maintenance opcodes only in the maintenance class, ``OP_FILL_ERR`` only in
+       the internal class
+     - ``awl_tagpipe`` ``p_issue_op_legal``
+   * - ``trk``
+     - maintenance and fill error ways below ``WAYS``
+     - ``awl_tagpipe`` ``p_way_in_range``
+   * - ``trk``
+     - an ``OP_FILL_ERR`` operation is the one that the tracker handed over on ``o_in_*`` and
+       that has not committed yet
+     - ``awl_ingress`` ``p_in_held`` and ``awl_mshr_trk`` ``p_invalidate_expected``
+   * - ``trk``
+     - fill done only for a tracker whose AR was sent, close only for a tracker with a fill
+       command taken or a fill error
+     - ``awl_mshr_trk`` ``p_fill_expected``, ``p_close_expected``
+   * - ``wb``
+     - an allocation takes a free entry, never a second entry for a line, and a forward reads a
+       busy full-line entry of its line whose count is not at its maximum
+     - ``awl_mshr_wb`` ``p_alloc_free``, ``p_one_entry_per_line``, ``p_forward_legal``,
+       ``p_forward_count_range``
+   * - ``wb``
+     - data ready only for an entry waiting for it, a forward read only while one is owed
+     - ``awl_mshr_wb`` ``p_ready_expected``, ``p_forward_count_positive``
+   * - ``wb``
+     - B once per burst, after its last W beat, in any order and after any delay
+     - the AXI protocol (memory side)
+   * - slice
+     - one reset cycle, then none, and a constant ``i_slice_id``
+     - none needed
+   * - slice
+     - a core request only with a credit of its class, write data two beats per accepted write
+       in request order and never withheld for two cycles in a row
+     - the interface specification's credit and data rules
+   * - slice
+     - the watched request's source and tag not reused on its answer channel until it is answered
+     - the interface specification
 
-The harness uses ``STALL = 2``, ``R_LAT = 4`` and ``B_LAT = 4``. Data inputs are tied to zero and
-data outputs are left open, so the data paths drop out of the model. The harness also asserts the
-slice rules that this environment relies on: every credited request is accepted at once, and an
-AR or AW never uses an ID whose burst is still open.
+The eviction tasks add that an issued line lies in the low ``LINE_SPAN = 4`` bits, so that 16
+lines meet on the 4 sets within the depth.
 
-The ``progress`` task narrows the environment so that its bound fits in the depth that the
-solver reaches: the stash port is idle, every ready is high, every response is OKAY, and no new
-request is sent while the watched one is outstanding. Requests accepted before it, and their
-write-backs and fills, are still in flight.
+Progress environment
+====================
+
+The ``progress`` task narrows the slice's environment so that its bound fits in the depth that the
+solver reaches on the whole slice:
+
+- only the core port is used, the stash port and APB are idle, so registers and the partition
+  table keep their reset values and no maintenance runs
+- partition 0, source 0 and two tags
+- at most ``MAX_OUT = 1`` core request outstanding
+- every ready is high and every response is OKAY
+- the memory offers R exactly ``R_LAT = 2`` cycles after AR and B exactly ``B_LAT = 2`` cycles
+  after the last W beat, bursts of different IDs in any order
+- the slice has ``WB_ENTRIES = 2`` and two read, two write and one stash credit
+- only a request accepted by cycle ``WATCH_BY = 5`` is watched, counting the first cycle out of
+  reset as cycle 0
+
+Data inputs are tied to zero and data outputs are left open, so the data paths drop out of the
+model. The harness also asserts the slice rules that the environment relies on: every credited
+request is accepted at once, and an AR or AW never uses an ID whose burst is still open.
+
+With these limits the watched request is alone in the slice and the cache is still empty when it
+arrives. The task checks every opcode and line of such a request, and nothing about requests that
+meet.
 
 Results
 =======
@@ -127,90 +234,138 @@ Results
 
    * - Task
      - Engine
-     - Depth (cycles)
+     - Induction length or depth
+     - Bound (cycles)
      - Result
-     - Time
-   * - ``trk_line``
+     - Cover or reach, step
+     - Wall time
+   * - ``trk``
+     - ``smtbmc yices``, k-induction
+     - 5
+     - none
+     - proved
+     - ``trk_cover``
+     - 13 min 11 s
+   * - ``trk_cover``
+     - ``smtbmc yices``
+     - 10
+     - none
+     - reached
+     - two trackers open on one set, 9
+     - 11 min 5 s
+   * - ``wb``
+     - ``smtbmc yices``, k-induction
+     - 4
+     - none
+     - proved
+     - ``wb_cover``
+     - 12 min 7 s
+   * - ``wb_cover``
+     - ``smtbmc yices``
+     - 14
+     - none
+     - reached
+     - a B received, 11, an entry freed after its B and taken again, 13
+     - 14 min 1 s
+   * - ``evict``
      - ``abc bmc3``
-     - 22
+     - 10
+     - none
      - no counterexample, bounded
-     - 5 min 11 s
-   * - ``wb_lost``
+     - ``evict_reach``
+     - 13 min 30 s
+   * - ``evict_reach``
      - ``abc bmc3``
-     - 19
+     - 10
+     - none
+     - fails as expected
+     - a dirty line evicted into a write-back entry, 7
+     - 13 min 33 s
+   * - ``progress``
+     - ``abc bmc3``
+     - 30
+     - ``RSP_BOUND = 22``, ``WB_BOUND = 16``
      - no counterexample, bounded
-     - 8 min 11 s
-   * - ``progress`` (``RSP_BOUND = 20``, ``WB_BOUND = 16``)
+     - ``progress_reach``
+     - 16 min 59 s
+   * - ``progress_reach``
      - ``abc bmc3``
-     - 27
-     - counterexample at frame 26, see below
-     - 8 min 3 s
-   * - ``reach``
-     - ``abc bmc3``
-     - 26
-     - fails as expected, goal reached at frame 23
-     - 6 min 0 s
+     - 30
+     - none
+     - fails as expected
+     - the watched read answered from its fill, 26
+     - 16 min 46 s
 
-Run times are wall-clock times on a shared, loaded machine, including about four minutes per task
-for Yosys to build the model. The depth counts cycles after the reset cycle. With a bound of
-``RSP_BOUND`` cycles at depth ``D``, a request is checked in full when it is accepted by cycle
-``D - RSP_BOUND - 1``.
+The wall times are those of one ``make formal FORMAL_JOBS=2`` on the shared 8-core machine while
+other jobs kept its load average near 30, and they include the wait for a free process slot. The
+whole run took 17 min 2 s. Run alone with ``time`` on the same machine, ``trk`` took 1 min 40 s of
+CPU time, ``wb`` 20 s and ``progress`` 4 min 7 s, model builds included. The target has not been
+timed on an idle machine, where these figures suggest about five minutes with one task per core.
 
-The tasks keep counterexamples as AIGER witness files (``engine_0/trace.aiw``), because
+An induction length of ``k`` means that the assertions holding in ``k`` consecutive states imply
+them in the next. A bounded task with depth ``D`` checks ``D`` cycles,
+the reset cycle first. Counting the first cycle out of reset as cycle 0, a request accepted in
+cycle ``c`` is checked for its whole bound ``B`` when ``c + B + 3 <= D``, which with ``D = 30``
+and ``B = 22`` is every watched request (``WATCH_BY = 5``). A write-back entry allocated in cycle
+``c`` is checked for ``WB_BOUND = 16`` when ``c <= 11``.
+
+The bounded tasks keep counterexamples as AIGER witness files (``engine_0/trace.aiw``), because
 replaying them through ``yosys-smtbmc`` does not match the memories of the bit-level model. A
 waveform is made with ``yosys-witness aiw2yw`` and the task's ``model/design_aiger.ywa``, then
-``sim -r <trace>.yw -scope awl_formal_top -vcd <file>`` on ``model/design_prep.il`` after
-``flatten``.
+``sim -r <trace>.yw -scope <harness> -vcd <file>`` on ``model/design_prep.il`` after ``flatten``.
 
-The ``progress`` counterexample is a single read, alone in the slice:
+Each of these faults, put into a copy of the RTL, makes its task fail. Both are caught by the
+induction step, because the base case of length 5 or 4 is too short to reach them:
 
-- stimulus: a core read of line 0x48 is accepted in cycle 4, and nothing else is sent. Its AR
-  leaves in cycle 13 and the memory offers R at the full delay of ``R_LAT`` cycles, in cycles 19
-  and 20
-- expected: the second response beat by cycle 24 (``RSP_BOUND = 20``)
-- seen: the fill completes in cycle 21, the fill command leaves in cycle 23, the fill closes in
-  cycle 25 and the first response beat appears in cycle 26
+- the tracker search in ``awl_mshr_trk`` ignores tracker 0: ``trk`` fails on
+  ``a_trk_search_kept``
+- a write-back entry goes from ``ENTRY_DATA_READY`` to ``ENTRY_DRAINING`` on its AW, skipping
+  the wait for B: ``wb`` fails on ``a_wb_entry_ok``
 
-The slice does what its specification asks here, and the bound of 20 cycles is below the latency
-of one read miss in this environment (22 cycles to the first beat). A bound that covers it needs
-at least 24 cycles, and so a depth of at least 29 for the first request, which was not run. We
-leave the task failing rather than raise the bound past the depth, where it could not fail.
+A third fault, which raised the release of write-back entry 1 in ``ENTRY_ISSUED`` without its B,
+left ``wb`` passing. It changes only ``o_release`` and ``o_evt_free``, which no write-back
+property reads, and it would let a waiting read miss send its AR before the B. That ordering is
+asserted in simulation (``p_no_read_behind_write`` of ``awl_mshr``) and is not one of the proved
+properties.
+
+Wider bounded checks did not finish in the time allowed per task, on the loaded machine:
+
+- the slice with two requests outstanding, ``RSP_BOUND = 24`` and ``WATCH_BY = 4`` (depth 30
+  needed) reached frame 26 after 188 seconds of ``bmc3``, each frame taking about 1.7 times the
+  one before, and was stopped
+- the eviction check without the line span limit reached frame 9 after 40 seconds, and with it
+  frame 9 after 28 seconds. Frame 10 had not finished two minutes later in either run
 
 Simulation
 ==========
 
-The checker holds the same properties as concurrent SVA (``p_*``), which are compiled when
-``FORMAL`` is not defined. It reaches no internal signal by itself, so the testbench instantiates
-it beside ``u_dut`` and connects ``u_dut.commit``, ``u_dut.trk_free``, ``u_dut.wb_free`` and the
-port signals. In simulation ``i_watch_core`` and ``i_watch_stash`` are tied high, so the checker
-follows the next request accepted after the previous one was answered, and ``RSP_BOUND`` and
-``WB_BOUND`` are 20,000 cycles. The testbench must not reuse a source and tag that is still
-outstanding on the same answer channel.
+The checker holds the properties as concurrent SVA (``p_*``), which are compiled when ``FORMAL``
+is not defined, and the testbench instantiates it beside ``u_dut`` in every top-level test. In
+simulation ``i_watch_core`` and ``i_watch_stash`` are tied high, so the checker follows the next
+request accepted after the previous one was answered, and ``RSP_BOUND`` and ``WB_BOUND`` are
+20,000 cycles. The harness invariants of the induction proofs are not in the testbench, because
+they describe the harnesses' stand-ins. The assumptions that constrain a unit are assertions of
+the unit that the table above names, and they run in every test.
 
-We built the small configuration (16 sets, 4 ways, 8 trackers, 4 write-back entries) with the
-checker added to the testbench and ran ``random_traffic`` (seeds 1 and 2),
-``corner_read_wb_buffer``, ``reset_mid_traffic``, ``corner_stash_evict``, ``axi_errors``,
-``review_maint_clean_done``, ``corner_wb_read_race`` and ``corner_last_resource`` (seed 1). All
-nine runs passed and no checker assertion fired. A build with ``RSP_BOUND = 10`` stopped
-``random_traffic`` on ``p_rsp_within_bound``, which shows that the assertions run. The full-size build and the other tests
-have not been run with the checker.
+After adding ``p_issue_op_legal`` to ``awl_tagpipe`` we ran ``smoke_paths`` (seed 1) and
+``random_traffic`` (seeds 1 to 4) in the small configuration (16 sets, 4 ways, 8 trackers, 4
+write-back entries), built without coverage and with ``TB_CXX_OPT=-O0``. All five passed and no
+assertion fired. The full-size build and the other tests were not run with this change.
 
 Not proved
 ==========
 
-- Nothing is proved unbounded. Every task is a bounded model check from reset. An ``abc pdr``
-  run of ``a_one_tracker_per_line`` on an earlier form of the harness was stopped undecided after
-  about 12 minutes, and k-induction was not tried, because the slice has no strengthening
-  invariants written for it.
-- The depths are short against the slice's latencies. The reach trace needs 23 frames for a
-  dirty eviction, a B and an answered read, so the ``wb_lost`` run at depth 19 may hold no victim
-  write-back that reaches its B.
-- No response bound is established. The ``progress`` task fails on its own bound (see Results),
-  and even a passing run would cover only the first requests, in the narrow environment of that
-  task. The interface specification lets an entry wait 128 eligible cycles before it becomes
-  urgent, so a bound that holds under any traffic is several hundred cycles, far past the depth
-  that the solver reaches on the whole slice. The write-back bound ``WB_BOUND`` had no
-  counterexample up to frame 25 of that run.
-- APB is idle, so maintenance, partition table updates, enforcement modes, weights other than the
-  reset values and error injection are not covered. Reset happens only before the trace.
-- Line addresses are limited to the low 10 bits, and data values are not checked.
+- The eviction half of "no write-back lost" is bounded. An inductive invariant for it would have
+  to state where each row of the tag array lives (tag RAM, row write buffer or forwarding
+  window), which ties the proof to the inside of the tag pipeline.
+- The response bound is checked only for a request alone in the slice and accepted within the
+  first six cycles after reset, in the narrow environment above. The interface specification
+  lets an entry wait 128 eligible cycles before it becomes urgent, so a bound that holds under
+  any traffic is several hundred cycles, far past the depth that the solver reaches on the whole
+  slice.
+- The ``trk`` harness leaves the write-back entries free and the ``wb`` harness leaves the
+  trackers and the read side of ``awl_axi`` out. Free inputs only add behaviour, so the proofs
+  hold for the slice where the named assertions hold.
+- APB is idle in the slice harness, so maintenance, partition table updates, enforcement modes,
+  weights other than the reset values and error injection are not covered by ``progress``. Reset
+  happens only before the trace in every harness.
