@@ -555,6 +555,15 @@ module awl_mshr_trk
   assert property (p_invalidate_expected)
   else $error("awl_mshr_trk: invalidate commit for tracker %0d not waiting", i_commit.op.trk);
 
+  property p_invalidate_matches;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    err_commit |-> ((i_commit.op.line == line_r[i_commit.op.trk[PICK_W-1:0]]) &&
+                    (i_commit.op.way == way_r[i_commit.op.trk[PICK_W-1:0]]));
+  endproperty
+  assert property (p_invalidate_matches)
+  else
+    $error("awl_mshr_trk: invalidate for tracker %0d carries another line or way", i_commit.op.trk);
+
   property p_ar_stable;
     @(posedge i_clk) disable iff (!i_rst_n) (o_ar_valid && !i_ar_ready) |=> (o_ar_valid && $stable(
         o_ar_trk
