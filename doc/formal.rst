@@ -171,11 +171,13 @@ top-level tests check it.
    * - ``trk``
      - an ``OP_FILL_ERR`` operation is the one that the tracker handed over on ``o_in_*`` and
        that has not committed yet
-     - ``awl_ingress`` ``p_in_held`` and ``awl_mshr_trk`` ``p_invalidate_expected``
+     - ``awl_mshr_trk`` ``p_invalidate_expected`` and ``p_invalidate_matches``, at its commit:
+       the tracker waits for it, and it carries the tracker's line and way
    * - ``trk``
      - fill done only for a tracker whose AR was sent, close only for a tracker with a fill
        command taken or a fill error
-     - ``awl_mshr_trk`` ``p_fill_expected``, ``p_close_expected``
+     - ``awl_mshr_trk`` ``p_fill_expected``, ``p_close_expected``, in the receiving unit, because
+       the tracker states are not visible in ``awl_axi`` and ``awl_data``
    * - ``wb``
      - an allocation takes a free entry, never a second entry for a line, and a forward reads a
        busy full-line entry of its line whose count is not at its maximum
@@ -199,7 +201,7 @@ top-level tests check it.
      - the interface specification
 
 The eviction tasks add that an issued line lies in the low ``LINE_SPAN = 4`` bits, so that 16
-lines meet on the 4 sets within the depth.
+lines meet on the 4 sets within the depth, and that source, tag and core are zero.
 
 Progress environment
 ====================
@@ -347,10 +349,12 @@ request accepted after the previous one was answered, and ``RSP_BOUND`` and ``WB
 they describe the harnesses' stand-ins. The assumptions that constrain a unit are assertions of
 the unit that the table above names, and they run in every test.
 
-After adding ``p_issue_op_legal`` to ``awl_tagpipe`` we ran ``smoke_paths`` (seed 1) and
-``random_traffic`` (seeds 1 to 4) in the small configuration (16 sets, 4 ways, 8 trackers, 4
-write-back entries), built without coverage and with ``TB_CXX_OPT=-O0``. All five passed and no
-assertion fired. The full-size build and the other tests were not run with this change.
+After adding ``p_issue_op_legal`` to ``awl_tagpipe`` and ``p_invalidate_matches`` to
+``awl_mshr_trk`` we ran ``smoke_paths`` (seed 1), ``random_traffic`` (seeds 1 to 4),
+``reset_mid_traffic`` (seeds 1 and 2), ``corner_wb_read_race`` and ``axi_errors`` (seed 1) in the
+small configuration (16 sets, 4 ways, 8 trackers, 4 write-back entries), built without coverage
+and with ``TB_CXX_OPT=-O0``. All nine passed and no assertion fired. The full-size build and the
+other tests were not run with these assertions.
 
 Not proved
 ==========
