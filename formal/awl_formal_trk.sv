@@ -281,7 +281,8 @@ module awl_formal_trk
 
   // INTERNAL OPERATIONS
   // The ingress keeps the invalidate of a failed fill from the tracker's request until it commits,
-  // and may issue it again after a return.
+  // and may issue it again after a return. awl_mshr_trk checks the commit of it
+  // (p_invalidate_expected, p_invalidate_matches).
   logic     [        TRACKERS-1:0] in_held_r;
   pipe_op_t                        in_op_r    [TRACKERS];
   logic     [$clog2(TRACKERS)-1:0] in_trk;
@@ -341,8 +342,8 @@ module awl_formal_trk
   end
 
   // INDUCTION INVARIANTS
-  // The issue history agrees with the commit port four cycles on, and the checker's record of a
-  // tracker's line is the tracker's own line while it is open.
+  // The issue history agrees with the search port in P1 and the commit port in P4, and the
+  // checker's record of a tracker's line is the tracker's own line while it is open.
   logic                history_kept;
   logic                search_kept;
   logic                history_distinct;
@@ -411,7 +412,7 @@ module awl_formal_trk
 
   // EVICTION ENVIRONMENT
   // The bounded eviction tasks draw lines from the low LINE_SPAN bits, so that operations meet
-  // on sets and lines within the depth.
+  // on sets and lines within the depth, and tie the requester fields to zero.
 `ifdef AWL_FORMAL_EVICT_ENV
   always_comb begin
     assume (i_issue_op.line[LINE_W-1:LINE_SPAN] == '0);
