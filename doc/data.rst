@@ -23,7 +23,7 @@ unit is split into these files:
    * - ``awl_data_fill``
      - 16 fill buffers, their readers and their bank writes
    * - ``awl_data_store``
-     - 16-line write-back store with byte enables, W read port
+     - 16-line write-back store in two ``awl_ram_2p`` arrays, W read port, forward line registers
    * - ``awl_data_rsp``
      - response arbiter and output line register
    * - ``awl_data_ecc_enc``, ``awl_data_ecc_dec``
@@ -124,19 +124,53 @@ flag.
 Line store
 ==========
 
-The store is held in flops, 16 lines of 512 data bits and 64 byte enables, plus a present bit and
-a poison bit per entry. It is read for W and for forwards in the same cycle as it is written, and
-W wants its data one cycle after the read, which the two-cycle SRAM cannot give.
+The store holds one line per write-back entry in two ``awl_ram_2p`` arrays of ``WB_ENTRIES`` rows
+by 288 bits, one for beat 0 and one for beat 1. A row is the beat's 256 data bits with its 32 byte
+enables above them. The present and poison bits of every entry are flops, and they gate every
+read, so RAM contents are never used before they are written.
 
 - ``wb_alloc`` in a commit clears the present bit of the entry.
-- A line store read from a bank stores the corrected line with every byte enable set. A word with
-  a double-bit error is stored as read and sets the poison bit.
-- A copy stores the slot data, with every byte enable set for a write-through and the slot's
-  enables for a write-around.
-- ``o_wb_ready`` pulses in the cycle after the line is written.
-- A forward waits at the head of the forward queue until its entry is present, then answers with
-  status POISON if the poison bit is set and OK otherwise. ``o_fwd_done`` pulses in the cycle
-  after the line has been taken into the response register.
+- Every write is a whole line into both arrays with the whole mask set, at most one per cycle. A
+  line store read from a bank stores the corrected line with every byte enable set. A word with a
+  double-bit error is stored as read and sets the poison bit. A copy stores the slot line, with
+  every byte enable set for a write-through and the slot's enables for a write-around.
+- The present bit is set by the write and ``o_wb_ready`` pulses in the cycle after it, so AW, W
+  and forwards never read an entry in the cycle it is written.
+- W asks for beat ``b`` of entry ``e`` in ``t`` and reads array ``b`` only. The beat is on the
+  array output in ``t+1``, which is when ``awl_axi`` takes it. W reads alternate between the
+  arrays, so W uses at most one array per cycle.
+
+Forwards
+--------
+
+A forward leaves the forward queue for one of two 512-bit forward line registers, which are kept
+in queue order. The queue head moves into the free register once its entry is present, and the
+poison bit is taken at that point. In the same cycle, and in later cycles for the beats still
+missing, each array that W does not use reads a beat for the oldest register that needs it. A beat
+is captured from the array output in the cycle after its read, before W can read that array again.
+
+The oldest register is offered to the response scheduler as soon as its last beat is on an array
+output, with that beat passed straight from the array, so a forward does not wait for the capture.
+``o_fwd_done`` pulses in the cycle after the take. The forward count of the entry is decremented
+by ``o_fwd_done``, so the entry cannot be freed and written again while a register holds it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Forward valid, counted from the first cycle of the present bit
+   * - W idle
+     - one cycle later, both beats read in the first cycle
+   * - W reading
+     - two cycles later, one beat per cycle from the array that W leaves free
+   * - before the move to RAM
+     - in the first cycle
+
+With W reading in every cycle each line takes two fetch cycles, and the second register fetches
+while the first waits for the response port, so forwards are still taken at one line every two
+cycles. A forwarded read therefore answers one or two cycles later than before, which is far
+inside the response bounds of the checker (20,000 cycles in simulation). The bound of the formal
+``progress`` task is set by a read miss, which is slower than a forward.
 
 Response scheduler
 ==================
@@ -197,6 +231,15 @@ data is also checked when a line is read back from memory later.
    * - rate
      - random read hits over four banks, issued under the ingress rule of two free slots per
        operation in flight, no response stalls, 20,000 cycles after 1,000 of warm-up
+   * - line store meetings
+     - 6,000 cycles of dirty victims, write-throughs, write-arounds and forwards only, with W
+       reading in every cycle (ready entries are read again when W has nothing new). Fails unless
+       some cycle had a W read, a bank landing and a forward fetch together, some copy was queued
+       in the cycle before a landing, and some fetch started under a W read
+   * - forwards under W
+     - one dirty victim per write-back entry, held ready while W reads them again in every cycle,
+       then eight forwards per entry. The forward lines must fill the response port, one line
+       every two cycles with no idle cycle, and W must read in every one of those cycles
    * - reset
      - reset in random traffic, an error response presented in the first cycle after reset, then
        the basic test
@@ -441,10 +484,11 @@ Line store
 
 Every line store write is a whole line and writes both arrays, with every mask bit set. A bank
 landing writes in its landing cycle as now. A slot copy is granted the slot port in ``t`` and
-writes the line store in ``t+1``, so the copy now keeps out of the cycle after each landing
-rather than the landing cycle itself. Each bank reports ``o_store_next``, a line store read in the
-stage before its landing, and ``copy_go`` requires it to be clear in every bank. There is still one
-line store write per cycle.
+writes the line store in ``t+1``, so a copy is never granted in the cycle before a landing, and
+its write never falls in a landing cycle. Each bank reports ``o_store_next``, a line store read in
+the stage before its landing, and ``copy_go`` requires it to be clear in every bank. There is still
+one line store write per cycle. The present bit and ``o_wb_ready`` of a copy follow its write in
+``t+1``, not its grant.
 
 W reads are unchanged at the ports. ``awl_axi`` asks for beat ``b`` of entry ``e`` in ``t`` and
 takes the data in ``t+1``. The read goes to array ``b`` only. W reads alternate between the arrays,
@@ -455,8 +499,8 @@ kept in forward queue order. When a register is free and the next queued forward
 present, the fetch reads each beat from whichever array W does not use in that cycle, both in one
 cycle when W is idle. Each beat is captured from the array output in the next cycle, before W can
 read that array again. The poison bit is taken at the start of the fetch. A forward is valid to the
-response scheduler when both beats are captured, and ``o_fwd_done`` still pulses in the cycle after
-the take. With W reading every cycle a fetch takes two cycles, and the second register fetches
+response scheduler when its last beat is on an array output, which is passed straight to the
+scheduler, and ``o_fwd_done`` still pulses in the cycle after the take. With W reading every cycle a fetch takes two cycles, and the second register fetches
 while the first waits, so forwards can still be taken one line every two cycles.
 
 .. list-table::
@@ -478,14 +522,9 @@ while the first waits, so forwards can still be taken one line every two cycles.
      - read entry 2 (W)
      - slot copy into entry 11
    * - t+2
-     - beat 1 taken
+     - beat 1 taken, forward of entry 6 valid
      - (idle)
      - (idle)
-     -
-   * - t+3
-     - forward of entry 6 valid
-     -
-     -
      -
 
 Entry 6 may be the entry that W is reading, because forwards and W both read data that is

@@ -149,12 +149,13 @@ module awl_data
   logic fwd_full;
   logic fwd_empty;
   logic [$clog2(FWD_DEPTH+1)-1:0] fwd_count;
-  logic fwd_present;
+  logic fwd_pop;
+  logic fwd_valid;
   logic [LINE_BITS-1:0] fwd_data;
+  logic [SRC_W-1:0] fwd_src;
+  logic [RTAG_W-1:0] fwd_rtag;
   logic fwd_poison;
   logic fwd_take;
-  logic fwd_done_r;
-  logic [WB_IDX_W-1:0] fwd_done_idx_r;
 
   // FILLS
   logic fill_wr_valid;
@@ -390,10 +391,19 @@ module awl_data
       .i_wr_poison     (store_wr_poison),
       .o_wb_ready_valid(o_wb_ready_valid),
       .o_wb_ready_idx  (o_wb_ready_idx),
+      .i_fwd_valid     (!fwd_empty),
       .i_fwd_idx       (fwd_head.wb),
-      .o_fwd_present   (fwd_present),
+      .i_fwd_src       (fwd_head.src),
+      .i_fwd_rtag      (fwd_head.rtag),
+      .o_fwd_pop       (fwd_pop),
+      .o_fwd_valid     (fwd_valid),
       .o_fwd_data      (fwd_data),
+      .o_fwd_src       (fwd_src),
+      .o_fwd_rtag      (fwd_rtag),
       .o_fwd_poison    (fwd_poison),
+      .i_fwd_take      (fwd_take),
+      .o_fwd_done_valid(o_fwd_done_valid),
+      .o_fwd_done_idx  (o_fwd_done_idx),
       .i_ls_rd_valid   (i_ls_rd_valid),
       .i_ls_rd_idx     (i_ls_rd_idx),
       .i_ls_rd_beat    (i_ls_rd_beat),
@@ -430,28 +440,13 @@ module awl_data
       .i_push (fwd_any),
       .i_data (fwd_in),
       .o_full (fwd_full),
-      .i_pop  (fwd_take),
+      .i_pop  (fwd_pop),
       .o_data (fwd_head_bits),
       .o_empty(fwd_empty),
       .o_count(fwd_count)
   );
 
   assign fwd_head = fwd_cmd_t'(fwd_head_bits);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fwd_done_r <= 1'b0;
-    end else begin
-      fwd_done_r <= fwd_take;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    fwd_done_idx_r <= fwd_head.wb;
-  end
-
-  assign o_fwd_done_valid = fwd_done_r;
-  assign o_fwd_done_idx   = fwd_done_idx_r;
 
   // FILL BUFFERS
   awl_data_fill #(
@@ -506,10 +501,10 @@ module awl_data
       .i_fill_rtag  (fill_rd_rtag),
       .i_fill_err   (fill_rd_err),
       .o_fill_take  (fill_rd_take),
-      .i_fwd_valid  (!fwd_empty && fwd_present),
+      .i_fwd_valid  (fwd_valid),
       .i_fwd_data   (fwd_data),
-      .i_fwd_src    (fwd_head.src),
-      .i_fwd_rtag   (fwd_head.rtag),
+      .i_fwd_src    (fwd_src),
+      .i_fwd_rtag   (fwd_rtag),
       .i_fwd_poison (fwd_poison),
       .o_fwd_take   (fwd_take),
       .i_err_valid  (i_err_rsp_valid),

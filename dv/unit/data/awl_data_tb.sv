@@ -281,6 +281,10 @@ module awl_data_tb
   int w_beat;
   int w_pipe_entry[2];
   int w_pipe_beat[2];
+  bit w_pipe_again[2];  // a repeated read that leaves the entry's state alone
+  bit w_stream;  // W reads in every cycle, repeating ready entries when it has nothing new
+  bit w_hold;  // W starts no new entry
+  bit w_stream_beat;
 
   // ECC events expected in bank order.
   typedef struct {
@@ -642,6 +646,24 @@ module awl_data_tb
     else if (pick < 92) void'(op_forward(rand_below(WB_ENTRIES)));
   endfunction
 
+  // Victims, write-through and write-around copies and forwards only, to crowd the line store.
+  bit store_mix;
+
+  function automatic void store_commit();
+    int pick;
+    int key;
+    int set;
+    logic [LINE_W-1:0] line;
+    set  = rand_below(USED_SETS);
+    key  = set * WAYS + rand_below(WAYS);
+    line = make_line(rand_below(TAGS), set);
+    pick = rand_below(100);
+    if (pick < 25) void'(op_write(key, 1'b1, rand_line(), '1));
+    else if (pick < 50) void'(op_miss(key, line, 1'b0, 1'b1, 1'b0, 20 + rand_below(40)));
+    else if (pick < 65) void'(op_store(line, rand_below(2) == 0));
+    else void'(op_forward(rand_below(WB_ENTRIES)));
+  endfunction
+
   // Random hits over every bank, issued the way ingress does it: a bank needs two free slots
   // counting two for each operation still in the pipeline.
   function automatic void rate_commit();
@@ -740,7 +762,8 @@ module awl_data_tb
     if (rst_n && use_pipe) begin
       rate_commit();
     end else if (rst_n && random_on) begin
-      random_commit();
+      if (store_mix) store_commit();
+      else random_commit();
     end else if (rst_n) begin
       run_directed();
     end
@@ -875,7 +898,7 @@ module awl_data_tb
         fail($sformatf("line store entry %0d beat %0d strobes", e, w_pipe_beat[1]));
       seen_w_beats++;
       checks++;
-      if (w_pipe_beat[1] == 1) begin
+      if (w_pipe_beat[1] == 1 && !w_pipe_again[1]) begin
         memory[wb[e].line] = merge_bytes(memory_read(wb[e].line), wb[e].data, wb[e].be);
         wb[e].state = WB_WRITTEN;
         wb[e].b_due = cycle + rand_below(12);
@@ -883,7 +906,9 @@ module awl_data_tb
     end
     w_pipe_entry[1] = w_pipe_entry[0];
     w_pipe_beat[1]  = w_pipe_beat[0];
+    w_pipe_again[1] = w_pipe_again[0];
     w_pipe_entry[0] = -1;
+    w_pipe_again[0] = 1'b0;
 
     // B and free.
     for (int i = 0; i < WB_ENTRIES; i++) begin
@@ -896,7 +921,7 @@ module awl_data_tb
   endfunction
 
   task automatic drive_w();
-    if (w_entry < 0 && rand_below(3) == 0) begin
+    if (w_entry < 0 && !w_hold && (w_stream || rand_below(3) == 0)) begin
       for (int i = 0; i < WB_ENTRIES; i++) begin
         if (wb[i].state == WB_READY) begin
           w_entry = i;
@@ -906,18 +931,42 @@ module awl_data_tb
       end
     end
     ls_rd_valid <= 1'b0;
-    if (w_entry >= 0 && rand_below(4) != 0) begin
+    if (w_entry >= 0 && (w_stream || rand_below(4) != 0)) begin
       ls_rd_valid <= 1'b1;
       ls_rd_idx   <= WB_IDX_W'(w_entry);
       ls_rd_beat  <= w_beat[0];
       w_pipe_entry[0] = w_entry;
       w_pipe_beat[0]  = w_beat;
+      w_stream_beat   = !w_beat[0];
       if (w_beat == 1) begin
         wb[w_entry].state = WB_WRITTEN;
         wb[w_entry].b_due = 1 << 30;
         w_entry = -1;
       end else begin
         w_beat = 1;
+      end
+    end else if (w_stream) begin
+      repeat_w_read();
+    end
+  endtask
+
+  // Ready entries stay present until W has read them, so they can be read again at any time.
+  int w_again_next;
+
+  task automatic repeat_w_read();
+    int e;
+    for (int i = 0; i < WB_ENTRIES; i++) begin
+      e = (w_again_next + i) % WB_ENTRIES;
+      if (wb[e].state == WB_READY) begin
+        ls_rd_valid <= 1'b1;
+        ls_rd_idx   <= WB_IDX_W'(e);
+        ls_rd_beat  <= w_stream_beat;
+        w_pipe_entry[0] = e;
+        w_pipe_beat[0]  = int'(w_stream_beat);
+        w_pipe_again[0] = 1'b1;
+        if (w_stream_beat) w_again_next = e + 1;
+        w_stream_beat = !w_stream_beat;
+        return;
       end
     end
   endtask
@@ -1263,6 +1312,128 @@ module awl_data_tb
     test_basic();
   endtask
 
+  // LINE STORE TESTS
+  // Meetings on the two beat arrays, counted from the ports and a few internal signals so that a
+  // test that never reaches its case fails.
+  int seen_store_meet;  // W read, bank landing and forward fetch in one cycle
+  int seen_copy_before_landing;  // copy queued in the cycle before a landing
+  int seen_fetch_w_busy;  // forward fetch started while W reads
+  bit copy_waiting_prev;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      copy_waiting_prev <= 1'b0;
+    end else begin
+      if (ls_rd_valid && (|u_dut.bank_store_valid) && (|u_dut.u_store.fetch_rd)) seen_store_meet++;
+      if (copy_waiting_prev && (|u_dut.bank_store_valid)) seen_copy_before_landing++;
+      if (u_dut.u_store.start && ls_rd_valid) seen_fetch_w_busy++;
+      copy_waiting_prev <= !u_dut.copy_empty;
+    end
+  end
+
+  task automatic test_store_meetings();
+    int start_meet;
+    int start_copy;
+    int start_busy;
+    $display("test: W, bank landings, slot copies and forward fetches on the line store");
+    start_meet = seen_store_meet;
+    start_copy = seen_copy_before_landing;
+    start_busy = seen_fetch_w_busy;
+    w_stream   = 1'b1;
+    store_mix  = 1'b1;
+    random_on  = 1'b1;
+    repeat (RANDOM_CYCLES / 5) @(posedge clk);
+    random_on = 1'b0;
+    store_mix = 1'b0;
+    wait_quiet(20000);
+    w_stream = 1'b0;
+    $display(
+        "  W read with landing and fetch %0d, copy waiting before landing %0d, fetch under W %0d",
+        seen_store_meet - start_meet, seen_copy_before_landing - start_copy,
+        seen_fetch_w_busy - start_busy);
+    if (seen_store_meet == start_meet) fail("no cycle with a W read, a landing and a fetch");
+    if (seen_copy_before_landing == start_copy)
+      fail("no copy queued in the cycle before a landing");
+    if (seen_fetch_w_busy == start_busy) fail("no forward fetch started under a W read");
+  endtask
+
+  // Ready entries are held back from W, which reads them again in every cycle, while a burst of
+  // forwards to them keeps the response port busy. Two fetch cycles per line still fill the port.
+  task automatic test_forward_w_busy();
+    int keys[$];
+    logic [LINE_W-1:0] lines[$];
+    int key;
+    int ready;
+    int first;
+    int last;
+    int idle;
+    int w_idle;
+    int forwards;
+    bit rsp_busy[int];
+    bit w_busy[int];
+    $display("test: forwards with W reading in every cycle");
+    w_hold   = 1'b1;
+    w_stream = 1'b1;
+    for (int i = 0; i < WB_ENTRIES; i++) begin
+      key = (i % USED_SETS) * WAYS + (i / USED_SETS + 1) % WAYS;
+      keys.push_back(key);
+      lines.push_back(row_line[key]);
+      add_step(D_WRITE_FULL, key, '0, rand_line(), '1, 0);
+    end
+    foreach (keys[i])
+      add_step(D_MISS, keys[i], make_line(TAGS + 30 + i, set_of(keys[i])), '0, '0, 10);
+    ready = 0;
+    for (
+        int wait_cycles = 0;
+        wait_cycles < 4000 && (steps.size() != 0 || ready < WB_ENTRIES);
+        wait_cycles++
+    ) begin
+      @(posedge clk);
+      ready = 0;
+      foreach (wb[e]) if (wb[e].state == WB_READY) ready++;
+    end
+    if (ready < WB_ENTRIES) fail($sformatf("only %0d line store entries ready", ready));
+    for (
+        int wait_cycles = 0;
+        wait_cycles < 4000 && (owed != 0 || line_trk.size() != 0);
+        wait_cycles++
+    )
+      @(posedge clk);
+
+    // Response and W activity by cycle, counted between the first and last forward lines.
+    forwards = 8 * WB_ENTRIES;
+    for (int i = 0; i < forwards; i++) add_step(D_FORWARD, 0, lines[i%WB_ENTRIES], '0, '0, 0);
+    first = -1;
+    last  = -1;
+    for (
+        int wait_cycles = 0;
+        wait_cycles < 8 * forwards && (steps.size() != 0 || owed != 0);
+        wait_cycles++
+    ) begin
+      @(posedge clk);
+      rsp_busy[cycle] = rsp_valid;
+      w_busy[cycle]   = ls_rd_valid;
+      if (rsp_valid && rsp_ready && !rsp_last && first < 0) first = cycle;
+      if (rsp_valid && rsp_ready && rsp_last) last = cycle;
+    end
+    idle   = 0;
+    w_idle = 0;
+    for (int c = first; c <= last; c++) begin
+      if (!rsp_busy[c]) idle++;
+      if (!w_busy[c]) w_idle++;
+    end
+    $display("  %0d forwards in %0d cycles, %0d idle response cycles, %0d cycles without W",
+             forwards, last - first + 1, idle, w_idle);
+    if (owed != 0) fail($sformatf("%0d forwards not answered", owed));
+    if (first < 0 || last - first + 1 != 2 * forwards)
+      fail($sformatf("%0d forwards took %0d cycles", forwards, last - first + 1));
+    if (idle != 0) fail($sformatf("response port idle for %0d cycles during forwards", idle));
+    if (w_idle != 0) fail($sformatf("W idle for %0d cycles during forwards", w_idle));
+    w_hold = 1'b0;
+    wait_quiet(20000);
+    w_stream = 1'b0;
+  endtask
+
   task automatic clear_model();
     foreach (row_valid[i]) begin
       row_valid[i] = 1'b0;
@@ -1292,6 +1463,12 @@ module awl_data_tb
     w_entry = -1;
     w_pipe_entry[0] = -1;
     w_pipe_entry[1] = -1;
+    w_pipe_again[0] = 1'b0;
+    w_pipe_again[1] = 1'b0;
+    w_stream = 1'b0;
+    w_hold = 1'b0;
+    w_stream_beat = 1'b0;
+    w_again_next = 0;
     foreach (ecc_q[b]) ecc_q[b].delete();
     pipe_q.delete();
     pipe_bank_q.delete();
@@ -1330,6 +1507,7 @@ module awl_data_tb
     next_key = 0;
     lines_out = 0;
     random_on = 1'b0;
+    store_mix = 1'b0;
     use_pipe = 1'b0;
     backpressure = 0;
     err_rsp_on = 1'b0;
@@ -1355,6 +1533,10 @@ module awl_data_tb
     score(errors);
     fill_rows();
     test_rate();
+    score(errors);
+    test_store_meetings();
+    score(errors);
+    test_forward_w_busy();
     score(errors);
     test_reset();
     score(errors);

@@ -12,7 +12,7 @@ selected=" $* "
 seed=${SEED:-1}
 
 sources="rtl/awl_pkg.sv rtl/awl_data_pkg.sv rtl/prim/awl_fifo.sv rtl/prim/awl_rr_arb.sv
-  rtl/prim/awl_secded_enc.sv rtl/prim/awl_secded_dec.sv rtl/prim/awl_ram_sp.sv
+  rtl/prim/awl_secded_enc.sv rtl/prim/awl_secded_dec.sv rtl/prim/awl_ram_sp.sv rtl/prim/awl_ram_2p.sv
   rtl/awl_data_ecc_enc.sv rtl/awl_data_ecc_dec.sv rtl/awl_data_bank.sv rtl/awl_data_fill.sv
   rtl/awl_data_store.sv rtl/awl_data_rsp.sv rtl/awl_data.sv dv/unit/data/awl_data_tb.sv"
 
