@@ -244,7 +244,8 @@ data is also checked when a line is read back from memory later.
      - reset in random traffic, an error response presented in the first cycle after reset, then
        the basic test
 
-Results of ``dv/unit/data/run.sh`` with seeds 1 to 4:
+Results of ``dv/unit/data/run.sh`` with seed 1. Seeds 2 to 4 have not been run since the line
+store moved into RAM.
 
 .. list-table::
    :header-rows: 1
@@ -253,16 +254,19 @@ Results of ``dv/unit/data/run.sh`` with seeds 1 to 4:
      - Tests
      - Response rate (target 0.45)
    * - ``SETS = 2048``, ``WAYS = 16``, ``WB_ENTRIES = 16``
-     - 8 passed, 0 failed
+     - 10 passed, 0 failed
      - 0.500 lines per cycle
    * - ``SETS = 4``, ``WAYS = 4``, ``WB_ENTRIES = 4``
-     - 8 passed, 0 failed
+     - 10 passed, 0 failed
      - 0.500 lines per cycle
 
 The rate is counted in simulated cycles. We also checked by hand that the testbench fails when the
 fill write is let past the victim read, when the poison pattern is left out of the merge, and when
-allocation does not clear the present bit of a line store entry. These edits were made on copies
-and are not kept.
+allocation does not clear the present bit of a line store entry. For the line store in RAM we
+checked the same way that it fails when a forward fetch ignores the array that W uses (assertion),
+when a fetched beat is captured into the oldest register instead of its own (forward data
+mismatch), and when W data is always taken from array 0 (W data mismatch). These edits were made
+on copies and are not kept.
 
 Open points
 ===========

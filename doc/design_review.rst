@@ -193,8 +193,9 @@ read. The plan is not built yet, so none of these fixes is in the RTL.
      - lost write-back (text only)
      - Say that a copy is never granted in the cycle before a landing, so that its write never
        falls in a landing cycle.
-     - data unit testbench case "a slot copy whose grant falls in the cycle before a landing",
-       assertion of one line store write per cycle
+     - Data unit testbench, test "line store meetings", which fails unless a copy is queued in the
+       cycle before a landing and checks every copied line on W and on forwards.
+       ``p_one_store_write`` is on in every test
    * - LB3
      - The plan says that only bank writes from an idle bank get slower. A read hit queued behind a
        full write in an idle bank now issues in ``t+3`` instead of ``t+2``, because the write takes
@@ -205,7 +206,12 @@ read. The plan is not built yet, so none of these fixes is in the RTL.
      - wrong latency figure
      - State the added latency of reads behind a buffer write and of forwards, and recheck the
        bound of the progress property and the testbench time-outs against it.
-     - ``make formal`` (bounded progress) and its SVA in Verilator, test ``corner_read_wb_buffer``
+     - A forward is valid one cycle after its present bit with W idle and two with W reading
+       (data bank notes, section "Line store"). Data unit testbench, test "forwards under W" (one
+       forward line every two cycles while W reads in every cycle). Tests
+       ``corner_read_wb_buffer``, ``review_poll_wb_line`` and ``cex_late_forward`` with the
+       checker's response bound. ``make formal`` has not been run again. Its progress bound of 20
+       cycles is already exceeded by a read miss, which is slower than a forward
    * - LB4
      - The plan turns ``o_slot_rd_*`` into a request with data one cycle later and moves
        ``o_slot_release`` to the data cycle, but the slice interface, section "Data banks", still
