@@ -21,7 +21,7 @@ unit is split into these files:
    * - ``awl_data_bank``
      - command queue, SRAM request, read pipeline, merge, per-bank result FIFO
    * - ``awl_data_fill``
-     - 16 fill buffers, their readers and their bank writes
+     - 16 fill buffers in two copies of ``awl_ram_2p``, their readers and their bank writes
    * - ``awl_data_store``
      - 16-line write-back store with byte enables, W read port
    * - ``awl_data_rsp``
@@ -71,14 +71,56 @@ Bank timing
 The SRAM request (enable, write enable, row, write data) is registered. Write data is registered
 raw, with a poison flag per word and the injection flip, and the check bits are encoded between
 the register and the macro. This keeps the encoder off the slot read, fill and merge paths. The
-queue head is also held in a register. A command issued in cycle ``t`` accesses the SRAM in ``t+1``, and its read data is
-decoded in ``t+3``. The bank accepts its next command in ``t+2``, which keeps every access two
-cycles apart.
+queue head is also held in a register. A read issued in cycle ``t`` accesses the SRAM in ``t+1``,
+and its data is decoded in ``t+3``. The bank accepts its next command in ``t+2``, which keeps
+every access two cycles apart.
 
-A partial write holds its bank from issue until the merge. The slot data and byte enables are
-parked in the write data register, which nothing else uses while the bank is held. In ``t+3`` the
-decoded line is merged with them and registered as the write, so the bank is free
-again in ``t+5``.
+A full write, a partial write and a fill write take their line from a buffer RAM, which answers
+one cycle after it is read. The bank therefore grants the buffer read in one cycle (the grant) and
+loads its SRAM request from the buffer output in the next (the load). A grant pops the head, or
+marks the fill write done, and puts the command into a load register, which reserves the bank for
+the next cycle. ``o_wr_now`` and the injection flip apply in the load cycle.
+
+A bank can grant a buffer read when it is idle, or in the cycle of an SRAM access (``gap_r``) when
+no merge is pending and no load is waiting. Reads issue only when the bank is idle. The grant of
+the next write therefore falls in the gap of the previous access, and busy banks keep their
+two-cycle spacing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - ``t``
+     - ``t+1``
+     - ``t+2``
+     - ``t+3``
+   * - full write, idle bank
+     - slot read granted, head popped
+     - load from the slot data
+     - SRAM write
+     - next issue
+   * - read, then full write
+     - read issued
+     - SRAM read, slot read granted
+     - load
+     - SRAM write
+   * - fill write
+     - grant, copy B read
+     - load from copy B
+     - SRAM write
+     - next issue
+
+A partial write holds its bank from its load until the merge. The slot data and byte enables are
+loaded into the write data register, which nothing else uses while the bank is held. With the load
+in ``t``, the SRAM is read in ``t+1``, the decoded line is merged in ``t+3`` and written in
+``t+4``, and the bank is free again in ``t+5``. In a busy bank the grant uses the gap of the
+previous access, so a partial write costs no more cycles than before the buffers moved into RAM.
+An idle bank takes one more cycle for a write from a buffer, and a read hit queued behind it waits
+one cycle longer.
+
+The order rules hold across the grant. A victim read issued in ``t`` reaches the SRAM in ``t+1``.
+The fill into the same way is granted in ``t+1`` at the earliest and written in ``t+3``, and it
+still waits for the pops of every command that was queued ahead of it.
 
 Read results for a response go into a two-line FIFO per bank. A read issues only when the FIFO
 has room counting the reads already in the pipeline (a registered count of both), so a stalled response port stops the bank
@@ -89,37 +131,79 @@ Issue arbitration
 
 Shared resources are granted once per cycle by round robin:
 
-- the slot read port, among banks whose head is a write and the line store copy;
+- the slot read port, among banks in a grant cycle whose head is a write and the line store
+  copy;
 - the line store write, among banks whose head is a line store read (the read lands exactly three
   cycles later, and a copy keeps out of landing cycles);
 - the forward queue, four entries, among banks whose head is a forward;
 - one fill write, among the fill buffers whose bank is idle.
 
-A bank with both a fill write and a ready head alternates between them. On its fill turn the head
-waits whenever a fill for the bank is waiting, even if the fill arbiter grants another bank in
-that cycle. The head therefore never depends on the fill arbiter, at the cost of an occasional
-idle bank cycle while fills are pending.
+A bank with both a fill write and a ready head alternates between them (``prefer_fill_r``). On its
+fill turn the head waits whenever a fill for the bank is waiting, even if the fill arbiter grants
+another bank in that cycle. The head therefore never depends on the fill arbiter, at the cost of
+an occasional idle bank cycle while fills are pending. In a gap cycle only a write can go, so a
+fill is granted there even on the head's turn when the head is a read.
 
-Slot data is taken in the cycle the slot port is granted, into the SRAM write register, the merge
+The slot read is a request (``o_slot_rd_valid``) in the grant cycle, and the line comes from
+``awl_ingress`` in the next cycle, where it is taken into the SRAM write register, the merge
 register or the line store. ``o_slot_release`` is the registered grant, so every slot is released
-exactly once, one cycle after its data was taken, and never read again.
+exactly once, in the cycle its data is taken, and never read again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Slot port
+     - Banks and line store
+   * - ``t``
+     - WB slot 2 read for bank 1 (partial write)
+     - bank 1 in its gap
+   * - ``t+1``
+     - ST slot 4 read for the line store copy
+     - bank 1 loads slot 2 data and byte enables, WB slot 2 released
+   * - ``t+2``
+     - WB slot 6 read for bank 3 (full write)
+     - ST slot 4 line written into the line store, ST slot 4 released
+   * - ``t+3``
+     -
+     - bank 3 loads slot 6, WB slot 6 released
+
+A copy writes the line store in the cycle after its grant. Each bank reports ``o_store_next``
+when a line store read will land in the next cycle, and a copy is never granted while any bank
+reports it, so a copy write never meets a landing.
 
 Fill buffers
 ============
 
 There is one buffer per AXI read ID. Beat 0 marks the buffer busy and beat 1 completes it. The
 fill command then gives the readers (``reader[0]`` first, in merge order), the way and the error
-flag.
+flag. It can be accepted in the cycle of beat 1.
+
+The lines are held in two copies of ``awl_ram_2p``, 16 x 512, row = read ID. Every R beat is
+written into both copies in the cycle it arrives, masked to its half of the row. Copy R is read
+only by the reader pick and copy B only by the fill write arbiter, so each user has its own read
+port and neither waits for the other. The error flags, readers, rows and counts stay in flops.
+
+- The pick registers ``pick_buf_r`` and reads copy R in the same cycle, so the line is on the
+  copy's output when ``o_rd_valid`` rises. Copy R is not read again until the reader is taken,
+  and the wrapper holds its output until the next read, so a stalled response port keeps the line.
+  After a take in ``T`` the next pick is in ``T+1`` and its line is valid in ``T+2``, which keeps
+  up with a busy response port.
+- The fill write arbiter reads copy B at its grant, and the bank loads the line from the copy's
+  output in the next cycle.
+- Picks and grants need the registered command flag, so they come at least one cycle after the
+  command is accepted, and a copy is never read at a row that an R beat writes in the same cycle.
+  A buffer is written again only after it has drained, which is after its last pick and its grant.
 
 - Readers are answered from the buffer, two beats each, with status ERR and zero data when
   ``err`` is set.
 - With ``has_way`` and no error, the line is encoded and written into its way. The write waits
   until every command that was in the bank queue when the fill was accepted has issued, which
   covers the victim read of the same way. We count those commands rather than compare rows.
-- ``o_fill_closed`` pulses after the bank write is issued. Without a way, or with an error, it
-  pulses in the cycle after the command is accepted. Such a command waits for a cycle in which no
-  bank write reports its close, so there is only one close per cycle.
-- ``o_fill_buf_busy`` stays high until every reader is answered and the bank write is issued.
+- ``o_fill_closed`` pulses in the cycle after the bank write is granted. Without a way, or with an
+  error, it pulses in the cycle after the command is accepted. Such a command waits for a cycle in
+  which no bank write is granted, so there is only one close per cycle.
+- ``o_fill_buf_busy`` stays high until every reader is answered and the bank write is granted.
 
 Line store
 ==========
@@ -233,13 +317,17 @@ Open points
 Line buffers in RAM
 ===================
 
-This section is the plan for moving the line buffers out of flops. It is not built yet, and the
-sections above still describe the RTL as it stands. At 256 sets synthesis puts the fill buffers,
-the line store and the two write-data buffers of ``awl_ingress`` in flops behind 16-way and 8-way
-line muxes, about 176,000 cells together. Every array of more than 4,096 bits must sit in a RAM
-wrapper, so all four move into ``awl_ram_2p`` (slice interface, section "RAM wrappers"). The
-wrapper gives read data in the cycle after the read enable, holds it until the next read of the
-same wrapper, and returns the old contents on a read of the address written in the same cycle.
+At 256 sets synthesis put the fill buffers, the line store and the two write-data buffers of
+``awl_ingress`` in flops behind 16-way and 8-way line muxes, about 176,000 cells together. Every
+array of more than 4,096 bits must sit in a RAM wrapper, so they move into ``awl_ram_2p`` (slice
+interface, section "RAM wrappers"). The wrapper gives read data in the cycle after the read
+enable, holds it until the next read of the same wrapper, and returns the old contents on a read
+of the address written in the same cycle.
+
+The fill buffers (section "Fill buffers" above) and the write-data buffers (ingress unit note,
+section "Write data in RAM") are built this way, with the grant and load cycle of section "Bank
+timing" and the slot read port of section "Issue arbitration". The line store subsection below is
+still the plan, and the line store is held in flops as section "Line store" above describes.
 
 The slice ports, the poison, forwarding, write-back and reset rules, and the order of bank
 accesses do not change. Fill readers, bank writes, W and the response port keep their rates. Bank
@@ -275,7 +363,7 @@ Organisation
 
 On ``fakeregfile_32x46`` this is 12 macros per fill copy, 7 per line store array and 13 per
 write-data buffer, 64 macros in all. If the wrapper tiles onto ``fakeregfile_64x64`` instead it is
-8, 5 and 9, 44 in all. The choice is the wrapper's and does not change this plan.
+8, 5 and 9, 44 in all. The choice is the wrapper's.
 
 The present and poison bits of the line store, the error flags, readers and rows of the fill
 buffers, and the full-line flags of the write-data slots stay in flops. They are read in parallel
@@ -286,155 +374,6 @@ The fill buffers are duplicated rather than shared because both of their users n
 On one read port, streaming misses at 0.40 lines per cycle would need 0.80 line reads per cycle,
 and each user would need a 512-bit staging register to survive the other's reads. Two copies give
 each user its own port, whose output holds until that user reads again.
-
-Buffer reads ahead of bank writes
----------------------------------
-
-A full write, a partial write and a fill write take their line from a buffer, which now answers
-one cycle after the request. The bank therefore grants the buffer read one cycle before it loads
-its SRAM request register. We call that cycle the grant and the next cycle the load.
-
-- A bank may grant a buffer read in a cycle in which it is idle, or in which it is in the gap
-  after an SRAM access with no merge pending (``gap_r`` set, ``merge_hold_r`` clear, no load
-  pending). The turn between the fill and the head is decided as now, by ``prefer_fill_r``.
-- A grant pops the head (for a slot write) or marks the fill buffer's write done (for a fill). The
-  command's kind and row go into a load register, and the bank is reserved for the next cycle.
-- In the load cycle the SRAM request register takes the row and the buffer's read data, and
-  ``o_wr_now`` and the injection flip apply there. A partial write parks the data and byte enables
-  there as now.
-- Reads (``CMD_RD_RSP``, ``CMD_RD_WB``) still issue in an idle cycle and never use the gap.
-
-Back-to-back accesses keep their two-cycle spacing, because the grant of the next access falls in
-the gap cycle of the previous one.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Cycle
-     - Before
-     - After
-   * - full write, idle bank
-     - t
-     - issue, slot read, request registered
-     - slot read granted, head popped
-   * -
-     - t+1
-     - SRAM write
-     - load: request registered from the slot data
-   * -
-     - t+2
-     - next issue
-     - SRAM write
-   * -
-     - t+3
-     -
-     - next issue
-   * - read, then full write
-     - t
-     - read issued
-     - read issued
-   * -
-     - t+1
-     - SRAM read
-     - SRAM read, slot read granted (gap)
-   * -
-     - t+2
-     - write issued, slot read
-     - load
-   * -
-     - t+3
-     - SRAM write
-     - SRAM write
-   * - partial write after a write
-     - g
-     - (previous SRAM access)
-     - slot read granted (gap)
-   * -
-     - g+1
-     - issue, slot read, data parked
-     - load, data parked
-   * -
-     - g+2, g+4
-     - SRAM read in g+2, decode in g+4
-     - SRAM read, decode in g+4, merge registered
-   * -
-     - g+5
-     - merge written, bank free in g+6
-     - SRAM write, bank free in g+6
-   * - fill write
-     - t
-     - grant, request registered from the fill line
-     - grant, copy B read
-   * -
-     - t+1
-     - SRAM write
-     - load from copy B
-   * -
-     - t+2
-     - bank free
-     - SRAM write
-
-In a busy bank the partial write takes the same cycles as before, because its grant uses the gap.
-It still holds its bank for five cycles after it is loaded.
-
-The order rules are kept. A victim read issued in ``t`` reaches the SRAM in ``t+1``. The fill
-into the same way can be granted in ``t+1`` at the earliest and is written in ``t+3``. The fill
-still waits for the pops of every command that was queued ahead of it, and a grant is a pop.
-
-Fill buffers
-------------
-
-Beat 0 and beat 1 of R are written into both copies in the cycle they arrive from ``awl_axi``, with
-the mask on their half of the row. A buffer is read only after its fill command is accepted, and
-the command is accepted no earlier than the cycle of beat 1, so a read always follows the write of
-both beats by at least one cycle. An assertion checks that no copy is read at a row written in the
-same cycle.
-
-The reader pick is unchanged. The pick registers ``pick_buf_r`` and reads copy R in the same cycle,
-so the line is on the copy's output when ``o_rd_valid`` rises. Copy R is read only by the pick,
-which happens only while no reader is waiting, so the line holds until the response scheduler
-takes it. After a take in ``T`` the next pick is in ``T+1`` and its line is valid in ``T+2``, as
-now, so the fill readers can still fill every take of a busy response port. The fill write
-arbiter reads copy B at its grant and drives ``o_wr_data`` from copy B in the load cycle.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Cycle
-     - R beats and fill commands
-     - copy R read
-     - copy B read
-     - response port
-   * - t
-     - beat 1 of buffer 3 written
-     - pick of buffer 5
-     - fill write of buffer 9 granted
-     - beat 0 of the previous line
-   * - t+1
-     - fill command of buffer 3 accepted
-     - (buffer 5 line held)
-     - (buffer 9 line loaded by its bank)
-     - beat 1 of the previous line, buffer 5 taken
-   * - t+2
-     - beat 0 of buffer 7 written
-     - pick of buffer 3
-     - fill write of buffer 3 granted
-     - beat 0 of buffer 5
-   * - t+3
-     - beat 1 of buffer 7 written
-     - (buffer 3 line held)
-     - (buffer 3 line loaded by its bank)
-     - beat 1 of buffer 5, buffer 3 taken
-   * - t+4
-     -
-     -
-     -
-     - beat 0 of buffer 3
-
-In every cycle each copy has at most one write (the R beat) and one read (its own user), so no
-user waits for another. ``o_fill_buf_busy`` and ``o_fill_closed`` keep their rules, with the close
-reported after the grant as now.
 
 Line store
 ----------
@@ -493,63 +432,6 @@ already present. A read never meets a write of the same entry: W reads an entry 
 which follows ``o_wb_ready``, and a forward only after the present bit, which is set in the cycle
 after the write. Both are checked by assertions. The forward count of the entry is decremented by
 ``o_fwd_done`` as now, so the entry cannot be freed and rewritten between a fetch and its take.
-
-Slot read port
---------------
-
-``o_slot_rd_*`` becomes a request, and the data comes one cycle later. ``o_slot_release`` stays the
-registered grant, which is now the cycle in which the data is used.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Port
-     - Before
-     - After
-   * - ``o_slot_rd_valid`` (new)
-     -
-     - a slot read is granted in this cycle
-   * - ``o_slot_rd_cls``, ``o_slot_rd_slot``
-     - select the line of this cycle
-     - class and slot read when ``o_slot_rd_valid`` is high
-   * - ``i_slot_rd_data``, ``i_slot_rd_be``
-     - line of the selected slot, in the same cycle
-     - line of the slot read in the previous cycle
-   * - ``o_slot_release``
-     - one cycle after the data was taken
-     - in the cycle the data is taken, one cycle after the grant
-
-One slot read is granted per cycle, among the banks in their grant cycles and the line store
-copy, by the same round robin as now. The slot stays readable until ``o_slot_release`` has been
-seen by ``awl_ingress``, and a new beat can be written into it only after the entry is freed and
-taken again, at least two cycles after the read.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Cycle
-     - Slot port
-     - Write-data beats
-     - Banks
-   * - t
-     - WB slot 2 read for bank 1 (partial write)
-     - beat 0 of WB slot 5 written
-     - bank 1 in its gap
-   * - t+1
-     - ST slot 4 read for the line store copy
-     - beat 1 of WB slot 5 written
-     - bank 1 loads slot 2 data and byte enables, WB slot 2 released
-   * - t+2
-     - WB slot 6 read for bank 3 (full write)
-     -
-     - ST slot 4 line written into the line store, ST slot 4 released
-   * - t+3
-     -
-     -
-     - bank 3 loads slot 6, WB slot 6 released
-
-A read and a beat write of the same write-data buffer in one cycle always name different slots,
-because a slot is read only after both of its beats have arrived and its write has committed.
 
 Other arrays
 ------------

@@ -39,7 +39,7 @@ Parameters
      - write-back buffer entries, 4 to 16
    * - ``RD_CREDITS``, ``WB_CREDITS``, ``ST_CREDITS``
      - 16, 8, 8
-     - credits of each request class, at most 16
+     - credits of each request class, 2 to 16
 
 The formal build uses ``SETS = 4``, ``WAYS = 4``, ``TRACKERS = 4``. The layout build uses
 ``SETS = 256``. Fixed widths and encodings are in ``rtl/awl_pkg.sv``.
@@ -806,10 +806,21 @@ Data banks (``awl_data``)
   ``o_bank_q_free`` counts free queue slots per bank.
 - A fill command (``i_fill``) answers each reader from the fill buffer and, with a way, writes the
   line into its bank after every older queued command for that row. ``o_fill_closed_*`` reports
-  the bank write done, or the command accepted when there is no way. The fill buffer stays busy
-  until its readers are answered.
-- ``o_slot_rd_*`` reads a whole line and its byte enables from an ingress slot, combinationally.
-  ``o_slot_release`` pulses once per consumed write slot.
+  the bank write granted, or the command accepted when there is no way. The fill buffer stays
+  busy until its readers are answered. The command can be accepted in the cycle of the burst's
+  second R beat or later.
+- The slot read port reads a whole line and its byte enables from an ingress slot. At most one
+  slot is read per cycle, named by ``o_slot_rd_cls`` and ``o_slot_rd_slot`` while
+  ``o_slot_rd_valid`` is high. ``i_slot_rd_data`` and ``i_slot_rd_be`` carry that line in the next
+  cycle, with every byte enable set for a full-line write, and ``awl_data`` takes it in that
+  cycle. ``o_slot_release`` (with ``o_slot_release_cls`` and ``o_slot_release_slot``) pulses in
+  the same cycle, exactly once for every slot read, so it always names the slot read in the cycle
+  before. Ingress must not write a beat into a slot in the cycle the slot is read. This holds
+  because a slot is read only after both of its beats have arrived and its write has committed.
+- A write that takes its line from a buffer (a full write, a partial write or a fill write) is
+  granted the buffer read one cycle before the bank loads its SRAM request. A read hit queued
+  behind such a write in an idle bank therefore issues three cycles after the write is granted,
+  one cycle later than behind a read.
 - ``o_wb_ready_*`` pulses when a line store entry holds its data, and ``o_fwd_done_*`` when a
   forward has been read out. A forward takes one queue slot of its set's bank, which bounds the
   forwards waiting for the response port.

@@ -15,6 +15,7 @@ module awl_data
     output logic    [DATA_BANKS-1:0][BANK_Q_CNT_W-1:0] o_bank_q_free,
 
     // INGRESS DATA SLOTS
+    output logic                  o_slot_rd_valid,
     output cls_e                  o_slot_rd_cls,
     output logic [    SLOT_W-1:0] o_slot_rd_slot,
     input  logic [ LINE_BITS-1:0] i_slot_rd_data,
@@ -105,6 +106,7 @@ module awl_data
   logic [DATA_BANKS-1:0][RTAG_W-1:0] bank_rsp_rtag;
   logic [DATA_BANKS-1:0] bank_rsp_poison;
   logic [DATA_BANKS-1:0] bank_rsp_take;
+  logic [DATA_BANKS-1:0] bank_store_next;
   logic [DATA_BANKS-1:0] bank_store_valid;
   logic [DATA_BANKS-1:0][WB_IDX_W-1:0] bank_store_wb;
   logic [DATA_BANKS-1:0][LINE_BITS-1:0] bank_store_data;
@@ -127,8 +129,11 @@ module awl_data
   logic copy_full;
   logic copy_empty;
   logic copy_go;
+  logic copy_wr_r;
+  logic [WB_IDX_W-1:0] copy_wb_r;
+  logic copy_full_r;
   logic [$clog2(WB_ENTRIES+1)-1:0] copy_count;
-  logic bank_landing;
+  logic landing_next;
 
   // LINE STORE
   logic [DATA_BANK_W-1:0] store_bank_idx;
@@ -160,7 +165,7 @@ module awl_data
   logic fill_wr_valid;
   logic [DATA_BANK_W-1:0] fill_wr_bank;
   logic [ROW_W-1:0] fill_wr_row;
-  logic [LINE_BITS-1:0] fill_wr_data;
+  logic [LINE_BITS-1:0] fill_wr_load_data;
   logic fill_rd_valid;
   logic [LINE_BITS-1:0] fill_rd_data;
   logic [SRC_W-1:0] fill_rd_src;
@@ -224,50 +229,51 @@ module awl_data
         .SETS(SETS),
         .WAYS(WAYS)
     ) u_bank (
-        .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
-        .i_push_first  (push_first[bank]),
-        .i_cmd_first   (victim_cmd),
-        .i_push_second (push_second[bank]),
-        .i_cmd_second  (main_cmd),
-        .o_free        (o_bank_q_free[bank]),
-        .o_count       (bank_count[bank]),
-        .o_pop         (bank_pop[bank]),
-        .o_head        (bank_head[bank]),
-        .i_fill_wait   (bank_fill_wait[bank]),
-        .o_fill_ok     (bank_fill_ok[bank]),
-        .i_fill_gnt    (bank_fill_gnt[bank]),
-        .i_fill_row    (fill_wr_row),
-        .i_fill_data   (fill_wr_data),
-        .o_slot_req    (bank_slot_req[bank]),
-        .i_slot_gnt    (slot_gnt[bank]),
-        .i_slot_data   (i_slot_rd_data),
-        .i_slot_be     (i_slot_rd_be),
-        .o_store_req   (bank_store_req[bank]),
-        .i_store_gnt   (bank_store_gnt[bank]),
-        .o_fwd_req     (bank_fwd_req[bank]),
-        .i_fwd_gnt     (bank_fwd_gnt[bank]),
-        .o_wr_now      (bank_wr_now[bank]),
-        .i_inj_flip    (bank_inj_flip[bank]),
-        .o_rsp_valid   (bank_rsp_valid[bank]),
-        .o_rsp_data    (bank_rsp_data[bank]),
-        .o_rsp_src     (bank_rsp_src[bank]),
-        .o_rsp_rtag    (bank_rsp_rtag[bank]),
-        .o_rsp_poison  (bank_rsp_poison[bank]),
-        .i_rsp_pop     (bank_rsp_take[bank]),
-        .o_store_valid (bank_store_valid[bank]),
-        .o_store_wb    (bank_store_wb[bank]),
-        .o_store_data  (bank_store_data[bank]),
-        .o_store_poison(bank_store_poison[bank]),
-        .o_ecc_corr    (o_ecc_corr[bank]),
-        .o_ecc_uncorr  (o_ecc_uncorr[bank]),
-        .o_ecc_line    (o_ecc_line[bank])
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_push_first    (push_first[bank]),
+        .i_cmd_first     (victim_cmd),
+        .i_push_second   (push_second[bank]),
+        .i_cmd_second    (main_cmd),
+        .o_free          (o_bank_q_free[bank]),
+        .o_count         (bank_count[bank]),
+        .o_pop           (bank_pop[bank]),
+        .o_head          (bank_head[bank]),
+        .i_fill_wait     (bank_fill_wait[bank]),
+        .o_fill_ok       (bank_fill_ok[bank]),
+        .i_fill_gnt      (bank_fill_gnt[bank]),
+        .i_fill_row      (fill_wr_row),
+        .i_fill_load_data(fill_wr_load_data),
+        .o_slot_req      (bank_slot_req[bank]),
+        .i_slot_gnt      (slot_gnt[bank]),
+        .i_slot_load_data(i_slot_rd_data),
+        .i_slot_load_be  (i_slot_rd_be),
+        .o_store_req     (bank_store_req[bank]),
+        .i_store_gnt     (bank_store_gnt[bank]),
+        .o_fwd_req       (bank_fwd_req[bank]),
+        .i_fwd_gnt       (bank_fwd_gnt[bank]),
+        .o_wr_now        (bank_wr_now[bank]),
+        .i_inj_flip      (bank_inj_flip[bank]),
+        .o_rsp_valid     (bank_rsp_valid[bank]),
+        .o_rsp_data      (bank_rsp_data[bank]),
+        .o_rsp_src       (bank_rsp_src[bank]),
+        .o_rsp_rtag      (bank_rsp_rtag[bank]),
+        .o_rsp_poison    (bank_rsp_poison[bank]),
+        .i_rsp_pop       (bank_rsp_take[bank]),
+        .o_store_next    (bank_store_next[bank]),
+        .o_store_valid   (bank_store_valid[bank]),
+        .o_store_wb      (bank_store_wb[bank]),
+        .o_store_data    (bank_store_data[bank]),
+        .o_store_poison  (bank_store_poison[bank]),
+        .o_ecc_corr      (o_ecc_corr[bank]),
+        .o_ecc_uncorr    (o_ecc_uncorr[bank]),
+        .o_ecc_line      (o_ecc_line[bank])
     );
   end
 
   // SLOT READ PORT
-  // One slot read per cycle. Its data is consumed in the same cycle, by the SRAM write register,
-  // the merge register or the line store, so the slot is released in the next cycle.
+  // One slot read per cycle. The line arrives in the next cycle and is taken there, by the SRAM
+  // request register of a bank or by the line store, and the slot is released in that cycle.
   assign slot_req = {copy_go, bank_slot_req};
 
   awl_rr_arb #(
@@ -281,6 +287,8 @@ module awl_data
       .o_gnt_idx(slot_gnt_idx),
       .o_valid  (slot_any)
   );
+
+  assign o_slot_rd_valid = slot_any;
 
   always_comb begin
     o_slot_rd_cls  = copy_head.cls;
@@ -339,10 +347,23 @@ module awl_data
 
   assign copy_head = copy_cmd_t'(copy_head_bits);
 
-  // A bank read lands in the store exactly three cycles after its grant, and grants come one per
-  // cycle, so a copy only has to keep out of the landing cycles.
-  assign bank_landing = |bank_store_valid;
-  assign copy_go = !copy_empty && !bank_landing;
+  // A copy writes the store in the cycle after its grant, so it is never granted in the cycle
+  // before a bank read lands. Landings come at most one per cycle.
+  assign landing_next = |bank_store_next;
+  assign copy_go = !copy_empty && !landing_next;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      copy_wr_r <= 1'b0;
+    end else begin
+      copy_wr_r <= slot_gnt[COPY];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    copy_wb_r   <= copy_head.wb;
+    copy_full_r <= copy_head.full;
+  end
 
   // LINE STORE WRITE
   awl_rr_arb #(
@@ -360,10 +381,10 @@ module awl_data
   assign bank_store_gnt = store_landing_gnt;
 
   always_comb begin
-    store_wr_valid = slot_gnt[COPY];
-    store_wr_idx = copy_head.wb;
+    store_wr_valid = copy_wr_r;
+    store_wr_idx = copy_wb_r;
     store_wr_data = i_slot_rd_data;
-    store_wr_be = copy_head.full ? '1 : i_slot_rd_be;
+    store_wr_be = copy_full_r ? '1 : i_slot_rd_be;
     store_wr_poison = 1'b0;
     for (int bank = 0; bank < DATA_BANKS; bank++) begin
       if (bank_store_valid[bank]) begin
@@ -476,7 +497,7 @@ module awl_data
       .o_wr_valid    (fill_wr_valid),
       .o_wr_bank     (fill_wr_bank),
       .o_wr_row      (fill_wr_row),
-      .o_wr_data     (fill_wr_data),
+      .o_wr_load_data(fill_wr_load_data),
       .o_rd_valid    (fill_rd_valid),
       .o_rd_data     (fill_rd_data),
       .o_rd_src      (fill_rd_src),
@@ -658,7 +679,7 @@ module awl_data
 
   property p_one_store_write;
     @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-        {slot_gnt[COPY], bank_store_valid}
+        {copy_wr_r, bank_store_valid}
     );
   endproperty
   assert property (p_one_store_write)

@@ -24,11 +24,11 @@ module awl_data_bank
     output logic                  o_fill_ok,
     input  logic                  i_fill_gnt,
     input  logic [     ROW_W-1:0] i_fill_row,
-    input  logic [ LINE_BITS-1:0] i_fill_data,
+    input  logic [ LINE_BITS-1:0] i_fill_load_data,
     output logic                  o_slot_req,
     input  logic                  i_slot_gnt,
-    input  logic [ LINE_BITS-1:0] i_slot_data,
-    input  logic [LINE_BYTES-1:0] i_slot_be,
+    input  logic [ LINE_BITS-1:0] i_slot_load_data,
+    input  logic [LINE_BYTES-1:0] i_slot_load_be,
     output logic                  o_store_req,
     input  logic                  i_store_gnt,
     output logic                  o_fwd_req,
@@ -45,6 +45,7 @@ module awl_data_bank
     output logic [   RTAG_W-1:0] o_rsp_rtag,
     output logic                 o_rsp_poison,
     input  logic                 i_rsp_pop,
+    output logic                 o_store_next,
     output logic                 o_store_valid,
     output logic [ WB_IDX_W-1:0] o_store_wb,
     output logic [LINE_BITS-1:0] o_store_data,
@@ -89,12 +90,27 @@ module awl_data_bank
   logic merge_hold_r;  // read-modify-write owns the bank
   logic prefer_fill_r;
   logic idle;
-  logic head_ram_ready;
-  logic ram_turn;
+  logic grant_ok;  // idle, or in the gap of an access with no merge pending
+  logic head_write;
+  logic head_ready;
+  logic head_turn;
   logic issue_rsp;
   logic issue_head;
   logic issue_read;
   logic merge_now;
+
+  // BUFFER WRITE LOAD
+  // A write that takes its line from a buffer is granted one cycle before its SRAM request is
+  // loaded, because the buffer RAM answers in the next cycle.
+  logic load_r;
+  logic load_nxt;
+  logic load_fill_r;
+  logic load_fill_nxt;
+  bank_cmd_t load_cmd_r;
+  bank_cmd_t load_cmd_nxt;
+  logic load_write;
+  logic load_read;
+  bank_cmd_t stage_in;
 
   // SRAM PORT
   logic ram_en_r;
@@ -223,25 +239,60 @@ module awl_data_bank
     end
   end
 
+  // Reads issue only when the bank is idle. Buffer writes are also granted in the gap cycle of an
+  // access, so that their load falls two cycles after it.
   assign rsp_room = rsp_used_r < RSP_CNT_W'(RSP_DEPTH);
-  assign idle = !gap_r && !merge_hold_r;
-  assign head_ram_ready = head_valid && (head.kind != CMD_FWD) &&
-      (head.kind != CMD_RD_RSP || rsp_room);
-  assign o_fill_ok = idle && (prefer_fill_r || !head_ram_ready);
-  assign ram_turn = idle && head_valid && !(prefer_fill_r && i_fill_wait);
+  assign idle = !gap_r && !merge_hold_r && !load_r;
+  assign grant_ok = !merge_hold_r && !load_r;
+  assign head_write = head_valid && (head.kind == CMD_WR_FULL || head.kind == CMD_WR_PART);
+  assign head_ready = head_write ||
+      (idle && head_valid && (head.kind == CMD_RD_WB || (head.kind == CMD_RD_RSP && rsp_room)));
+  assign o_fill_ok = grant_ok && (prefer_fill_r || !head_ready);
+  assign head_turn = !(prefer_fill_r && i_fill_wait);
 
-  assign o_slot_req = ram_turn && (head.kind == CMD_WR_FULL || head.kind == CMD_WR_PART);
-  assign o_store_req = ram_turn && (head.kind == CMD_RD_WB);
+  assign o_slot_req = grant_ok && head_write && head_turn;
+  assign o_store_req = idle && head_valid && (head.kind == CMD_RD_WB) && head_turn;
   assign o_fwd_req = head_valid && (head.kind == CMD_FWD);
-  assign issue_rsp = ram_turn && (head.kind == CMD_RD_RSP) && rsp_room;
+  assign issue_rsp = idle && head_valid && (head.kind == CMD_RD_RSP) && rsp_room && head_turn;
   assign issue_head = issue_rsp || (o_slot_req && i_slot_gnt) || (o_store_req && i_store_gnt);
-  assign issue_read = issue_head && (head.kind != CMD_WR_FULL);
   assign o_pop = issue_head || (o_fwd_req && i_fwd_gnt);
 
+  // LOAD REGISTER
+  always_comb begin
+    load_nxt = 1'b0;
+    load_fill_nxt = 1'b0;
+    load_cmd_nxt = head;
+    if (i_fill_gnt) begin
+      load_nxt = 1'b1;
+      load_fill_nxt = 1'b1;
+      load_cmd_nxt.row = i_fill_row;
+    end else if (o_slot_req && i_slot_gnt) begin
+      load_nxt = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_r <= 1'b0;
+      load_fill_r <= 1'b0;
+    end else begin
+      load_r <= load_nxt;
+      load_fill_r <= load_fill_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    load_cmd_r <= load_cmd_nxt;
+  end
+
+  assign load_write = load_r && (load_fill_r || load_cmd_r.kind == CMD_WR_FULL);
+  assign load_read  = load_r && !load_fill_r && (load_cmd_r.kind == CMD_WR_PART);
+  assign issue_read = issue_rsp || (o_store_req && i_store_gnt) || load_read;
+
   assign last_valid = stage_valid_r[LAST_STAGE];
-  assign last_cmd = stage_cmd_r[LAST_STAGE];
-  assign merge_now = last_valid && (last_cmd.kind == CMD_WR_PART);
-  assign o_wr_now = merge_now || i_fill_gnt || (issue_head && head.kind == CMD_WR_FULL);
+  assign last_cmd   = stage_cmd_r[LAST_STAGE];
+  assign merge_now  = last_valid && (last_cmd.kind == CMD_WR_PART);
+  assign o_wr_now   = merge_now || load_write;
 
   // SRAM REQUEST
   // The write is registered as raw data, poison flags and the injection flip, and the check bits
@@ -264,23 +315,24 @@ module awl_data_bank
       ram_data_nxt = merged_data;
       ram_poison_nxt = merged_poison;
       ram_flip_nxt = i_inj_flip;
-    end else if (i_fill_gnt) begin
+    end else if (load_r) begin
       ram_en_nxt   = 1'b1;
-      ram_we_nxt   = 1'b1;
-      ram_addr_nxt = RAM_ADDR_W'(i_fill_row);
-      ram_data_nxt = i_fill_data;
-      ram_flip_nxt = i_inj_flip;
-    end else if (issue_head) begin
+      ram_addr_nxt = RAM_ADDR_W'(load_cmd_r.row);
+      if (load_fill_r) begin
+        ram_we_nxt   = 1'b1;
+        ram_data_nxt = i_fill_load_data;
+        ram_flip_nxt = i_inj_flip;
+      end else if (load_cmd_r.kind == CMD_WR_FULL) begin
+        ram_we_nxt   = 1'b1;
+        ram_data_nxt = i_slot_load_data;
+        ram_flip_nxt = i_inj_flip;
+      end else begin
+        ram_data_nxt = i_slot_load_data;
+        ram_be_nxt   = i_slot_load_be;
+      end
+    end else if (issue_read) begin
       ram_en_nxt   = 1'b1;
       ram_addr_nxt = RAM_ADDR_W'(head.row);
-      if (head.kind == CMD_WR_FULL) begin
-        ram_we_nxt   = 1'b1;
-        ram_data_nxt = i_slot_data;
-        ram_flip_nxt = i_inj_flip;
-      end else if (head.kind == CMD_WR_PART) begin
-        ram_data_nxt = i_slot_data;
-        ram_be_nxt   = i_slot_be;
-      end
     end
   end
 
@@ -295,7 +347,7 @@ module awl_data_bank
       ram_en_r <= ram_en_nxt;
       ram_we_r <= ram_we_nxt;
       gap_r <= ram_en_nxt;
-      if (issue_head && head.kind == CMD_WR_PART) begin
+      if (load_read) begin
         merge_hold_r <= 1'b1;
       end else if (merge_now) begin
         merge_hold_r <= 1'b0;
@@ -351,8 +403,10 @@ module awl_data_bank
     end
   end
 
+  assign stage_in = load_r ? load_cmd_r : head;
+
   always_ff @(posedge i_clk) begin
-    stage_cmd_r <= {stage_cmd_r[LAST_STAGE-1:0], head};
+    stage_cmd_r <= {stage_cmd_r[LAST_STAGE-1:0], stage_in};
   end
 
   awl_data_ecc_dec u_dec (
@@ -403,6 +457,7 @@ module awl_data_bank
   assign o_rsp_valid = !rsp_empty;
   assign {o_rsp_poison, o_rsp_src, o_rsp_rtag, o_rsp_data} = rsp_head;
 
+  assign o_store_next = stage_valid_r[LAST_STAGE-1] && (stage_cmd_r[LAST_STAGE-1].kind == CMD_RD_WB);
   assign o_store_valid = last_valid && (last_cmd.kind == CMD_RD_WB);
   assign o_store_wb = last_cmd.wb;
   assign o_store_data = dec_data;
@@ -467,11 +522,31 @@ module awl_data_bank
 
   property p_one_sram_user;
     @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-        {merge_now, i_fill_gnt, issue_head}
+        {merge_now, load_r, issue_rsp, o_store_req && i_store_gnt}
     );
   endproperty
   assert property (p_one_sram_user)
   else $error("awl_data_bank: two SRAM requests in one cycle");
+
+  property p_one_grant;
+    @(posedge i_clk) disable iff (!i_rst_n) !(i_fill_gnt && o_slot_req && i_slot_gnt);
+  endproperty
+  assert property (p_one_grant)
+  else $error("awl_data_bank: fill and slot write granted in one cycle");
+
+  property p_load_follows_grant;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_fill_gnt || (o_slot_req && i_slot_gnt)) |=> load_r;
+  endproperty
+  assert property (p_load_follows_grant)
+  else $error("awl_data_bank: buffer read grant without its load");
+
+  property p_load_has_grant;
+    @(posedge i_clk) disable iff (!i_rst_n) load_r |-> $past(
+        i_fill_gnt || (o_slot_req && i_slot_gnt)
+    );
+  endproperty
+  assert property (p_load_has_grant)
+  else $error("awl_data_bank: load without a buffer read grant");
 
   property p_sram_spacing;
     @(posedge i_clk) disable iff (!i_rst_n) ram_en_r |-> !ram_en_nxt;

@@ -30,7 +30,7 @@ module awl_data_fill
     output logic                                     o_wr_valid,
     output logic [DATA_BANK_W-1:0]                   o_wr_bank,
     output logic [      ROW_W-1:0]                   o_wr_row,
-    output logic [  LINE_BITS-1:0]                   o_wr_data,
+    output logic [  LINE_BITS-1:0]                   o_wr_load_data,
 
     // READERS
     output logic                 o_rd_valid,
@@ -51,7 +51,6 @@ module awl_data_fill
   logic [FILL_BUFS-1:0] cmd_valid_r;
   logic [FILL_BUFS-1:0] err_r;
   logic [FILL_BUFS-1:0] wr_pend_r;
-  logic [FILL_BUFS-1:0][LINE_BITS-1:0] data_r;
   reader_t [FILL_BUFS-1:0][MAX_READERS-1:0] reader_r;
   logic [FILL_BUFS-1:0][RDR_CNT_W-1:0] left_r;  // readers still to answer
   logic [FILL_BUFS-1:0][READER_W-1:0] next_r;  // next reader to answer
@@ -80,6 +79,12 @@ module awl_data_fill
   logic [BUF_W-1:0] rd_idx;
   logic rd_any;
   logic [FILL_BUFS-1:0] rd_take;
+
+  // LINE COPIES
+  logic [LINE_BITS-1:0] beat_line;
+  logic [LINE_BITS-1:0] beat_mask;
+  logic [LINE_BITS-1:0] reader_line;
+  logic pick_read;
 
   // CLOSE REPORT
   logic closed_valid_r;
@@ -119,8 +124,42 @@ module awl_data_fill
   );
 
   assign o_wr_bank = bank_r[wr_idx];
-  assign o_wr_row  = row_r[wr_idx];
-  assign o_wr_data = data_r[wr_idx];
+  assign o_wr_row = row_r[wr_idx];
+
+  // LINE COPIES
+  // Copy R serves the reader pick and copy B the bank writes, so each has its own read port and
+  // copy R keeps the picked line on its output until the reader is taken.
+  assign beat_line = {BEATS{i_r_data}};
+  assign beat_mask = i_r_beat ? {{BEAT_W{1'b1}}, {BEAT_W{1'b0}}} : {{BEAT_W{1'b0}}, {BEAT_W{1'b1}}};
+  assign pick_read = !pick_valid_r && rd_any;
+
+  awl_ram_2p #(
+      .DEPTH(FILL_BUFS),
+      .WIDTH(LINE_BITS)
+  ) u_copy_reader (
+      .i_clk    (i_clk),
+      .i_rd_en  (pick_read),
+      .i_rd_addr(rd_idx),
+      .o_rd_data(reader_line),
+      .i_wr_en  (i_r_valid),
+      .i_wr_addr(i_r_id),
+      .i_wr_data(beat_line),
+      .i_wr_mask(beat_mask)
+  );
+
+  awl_ram_2p #(
+      .DEPTH(FILL_BUFS),
+      .WIDTH(LINE_BITS)
+  ) u_copy_bank (
+      .i_clk    (i_clk),
+      .i_rd_en  (o_wr_valid),
+      .i_rd_addr(wr_idx),
+      .o_rd_data(o_wr_load_data),
+      .i_wr_en  (i_r_valid),
+      .i_wr_addr(i_r_id),
+      .i_wr_data(beat_line),
+      .i_wr_mask(beat_mask)
+  );
 
   // READERS
   always_comb begin
@@ -163,7 +202,7 @@ module awl_data_fill
   end
 
   assign o_rd_valid = pick_valid_r;
-  assign o_rd_data  = err_r[pick_buf_r] ? '0 : data_r[pick_buf_r];
+  assign o_rd_data  = err_r[pick_buf_r] ? '0 : reader_line;
   assign o_rd_src   = reader_r[pick_buf_r][next_r[pick_buf_r]].src;
   assign o_rd_rtag  = reader_r[pick_buf_r][next_r[pick_buf_r]].rtag;
   assign o_rd_err   = err_r[pick_buf_r];
@@ -207,13 +246,9 @@ module awl_data_fill
     end
   end
 
-  // BUFFER DATA
+  // BUFFER FIELDS
   always_ff @(posedge i_clk) begin
     for (int buffer = 0; buffer < FILL_BUFS; buffer++) begin
-      if (i_r_valid && i_r_id == BUF_W'(buffer)) begin
-        data_r[buffer][int'(i_r_beat)*BEAT_W+:BEAT_W] <= i_r_data;
-      end
-
       if (accept && i_fill.buf_id == BUF_W'(buffer)) begin
         reader_r[buffer] <= i_fill.reader;
         left_r[buffer] <= i_fill.readers;
@@ -291,6 +326,26 @@ module awl_data_fill
   endproperty
   assert property (p_no_data_while_draining)
   else $error("awl_data_fill: R beat into a buffer that is still draining");
+
+  // The fill command can come in the cycle of beat 1, and it gates every read of the buffer, so
+  // no copy is read at the row that an R beat writes.
+  property p_reader_copy_not_written;
+    @(posedge i_clk) disable iff (!i_rst_n) (pick_read && i_r_valid) |-> (rd_idx != i_r_id);
+  endproperty
+  assert property (p_reader_copy_not_written)
+  else $error("awl_data_fill: reader copy read at the row being written");
+
+  property p_bank_copy_not_written;
+    @(posedge i_clk) disable iff (!i_rst_n) (o_wr_valid && i_r_valid) |-> (wr_idx != i_r_id);
+  endproperty
+  assert property (p_bank_copy_not_written)
+  else $error("awl_data_fill: bank copy read at the row being written");
+
+  property p_pick_after_accept;
+    @(posedge i_clk) disable iff (!i_rst_n) pick_read |-> cmd_valid_r[rd_idx];
+  endproperty
+  assert property (p_pick_after_accept)
+  else $error("awl_data_fill: reader picked before its fill command was registered");
 `endif
 
 endmodule

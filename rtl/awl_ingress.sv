@@ -94,6 +94,7 @@ module awl_ingress
     input  logic              i_evt_wb_free,
 
     // DATA SLOTS
+    input  logic                  i_slot_rd_valid,
     input  cls_e                  i_slot_rd_cls,
     input  logic [    SLOT_W-1:0] i_slot_rd_slot,
     output logic [ LINE_BITS-1:0] o_slot_rd_data,
@@ -514,6 +515,7 @@ module awl_ingress
   logic [LINE_BYTES-1:0] stash_line_be;
   logic [    SLOT_W-1:0] core_data_alloc;
   logic [    SLOT_W-1:0] stash_data_alloc;
+  logic                  slot_rd_stash_r;
 
   assign core_data_alloc  = SLOT_W'(int'(index_of(core_alloc)) - BASE_WB);
   assign stash_data_alloc = SLOT_W'(int'(index_of(stash_alloc)) - BASE_ST);
@@ -534,6 +536,7 @@ module awl_ingress
       .i_wd_last  (i_cwd_last),
       .o_done     (core_data_done),
       .o_done_slot(core_data_slot),
+      .i_rd_valid (i_slot_rd_valid && (i_slot_rd_cls == CLS_WB)),
       .i_rd_slot  (i_slot_rd_slot),
       .o_rd_data  (core_line_data),
       .o_rd_be    (core_line_be)
@@ -555,6 +558,7 @@ module awl_ingress
       .i_wd_last  (i_swd_last),
       .o_done     (stash_data_done),
       .o_done_slot(stash_data_slot),
+      .i_rd_valid (i_slot_rd_valid && (i_slot_rd_cls == CLS_ST)),
       .i_rd_slot  (i_slot_rd_slot),
       .o_rd_data  (stash_line_data),
       .o_rd_be    (stash_line_be)
@@ -566,8 +570,17 @@ module awl_ingress
       CLS_ST, stash_data_slot
   )) : '0);
 
-  assign o_slot_rd_data = (i_slot_rd_cls == CLS_ST) ? stash_line_data : core_line_data;
-  assign o_slot_rd_be = (i_slot_rd_cls == CLS_ST) ? stash_line_be : core_line_be;
+  // Slot data comes one cycle after the read, from the buffer of the class read then.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_rd_stash_r <= 1'b0;
+    end else if (i_slot_rd_valid) begin
+      slot_rd_stash_r <= (i_slot_rd_cls == CLS_ST);
+    end
+  end
+
+  assign o_slot_rd_data = slot_rd_stash_r ? stash_line_data : core_line_data;
+  assign o_slot_rd_be   = slot_rd_stash_r ? stash_line_be : core_line_be;
 
   // COMMIT AND RELEASE
   logic [ENTRY_W-1:0] commit_idx;

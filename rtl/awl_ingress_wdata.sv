@@ -25,30 +25,40 @@ module awl_ingress_wdata
     output logic [SLOT_W-1:0] o_done_slot,
 
     // SLOT READ PORT
+    input  logic                  i_rd_valid,
     input  logic [    SLOT_W-1:0] i_rd_slot,
     output logic [ LINE_BITS-1:0] o_rd_data,
     output logic [LINE_BYTES-1:0] o_rd_be
 );
 
   localparam int COUNT_W = $clog2(SLOTS + 1);
-  localparam int INDEX_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
+  localparam int INDEX_W = $clog2(SLOTS);
+  localparam int HALF_W = BEAT_W + BEAT_BYTES;  // one beat and its byte enables
+  localparam int ROW_W = BEATS * HALF_W;
 
-  // Flops rather than a RAM wrapper, because the bank scheduler reads a whole line in the cycle it
-  // asks for it.
-  logic [  SLOTS-1:0][BEATS-1:0][    BEAT_W-1:0] data_r;
-  logic [  SLOTS-1:0][BEATS-1:0][BEAT_BYTES-1:0] be_r;
-  logic [  SLOTS-1:0]                            full_r;
+  // SLOT LINES
+  logic [  SLOTS-1:0]                 full_r;
+  logic                               full_rd_r;
+  logic [  ROW_W-1:0]                 row_wr_data;
+  logic [  ROW_W-1:0]                 row_wr_mask;
+  logic [  ROW_W-1:0]                 row_rd_data;
+  logic [  BEATS-1:0][    BEAT_W-1:0] rd_beat_data;
+  logic [  BEATS-1:0][BEAT_BYTES-1:0] rd_beat_be;
 
-  logic                                          beat_r;
-  logic                                          fire;
-  logic                                          waiting_empty;
-  logic                                          waiting_full;
-  logic [ SLOT_W-1:0]                            head_slot;
-  logic [ SLOT_W-1:0]                            target_slot;
-  logic [COUNT_W-1:0]                            unused_waiting_count;
-  logic [INDEX_W-1:0]                            write_index;
-  logic [INDEX_W-1:0]                            push_index;
-  logic [INDEX_W-1:0]                            read_index;
+  logic                               beat_r;
+  logic                               fire;
+  logic                               waiting_empty;
+  logic                               waiting_full;
+  logic [ SLOT_W-1:0]                 head_slot;
+  logic [ SLOT_W-1:0]                 target_slot;
+  logic [COUNT_W-1:0]                 unused_waiting_count;
+  logic [INDEX_W-1:0]                 write_index;
+  logic [INDEX_W-1:0]                 push_index;
+  logic [INDEX_W-1:0]                 read_index;
+
+  if (SLOTS < 2) begin : g_slots_check
+    $error("awl_ingress_wdata: SLOTS must be at least 2");
+  end
 
   // WRITES WAITING FOR DATA
   awl_fifo #(
@@ -88,19 +98,48 @@ module awl_ingress_wdata
   end
 
   // STORAGE
+  // Beat b of a slot is the half of its row at bit HALF_W * b, data below byte enables.
+  assign row_wr_data = {BEATS{i_wd_be, i_wd_data}};
+  assign row_wr_mask = beat_r ? {{HALF_W{1'b1}}, {HALF_W{1'b0}}} : {{HALF_W{1'b0}}, {HALF_W{1'b1}}};
+
+  awl_ram_2p #(
+      .DEPTH(SLOTS),
+      .WIDTH(ROW_W)
+  ) u_lines (
+      .i_clk    (i_clk),
+      .i_rd_en  (i_rd_valid),
+      .i_rd_addr(read_index),
+      .o_rd_data(row_rd_data),
+      .i_wr_en  (fire),
+      .i_wr_addr(write_index),
+      .i_wr_data(row_wr_data),
+      .i_wr_mask(row_wr_mask)
+  );
+
   always_ff @(posedge i_clk) begin
-    if (fire) begin
-      data_r[write_index][beat_r] <= i_wd_data;
-      be_r[write_index][beat_r]   <= i_wd_be;
-    end
     if (i_req_push) begin
       full_r[push_index] <= i_req_full;
     end
   end
 
   // READ PORT
-  assign o_rd_data = data_r[read_index];
-  assign o_rd_be   = full_r[read_index] ? '1 : be_r[read_index];
+  // The line comes one cycle after the read, with the full-line flag taken at the read.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      full_rd_r <= 1'b0;
+    end else if (i_rd_valid) begin
+      full_rd_r <= full_r[read_index];
+    end
+  end
+
+  always_comb begin
+    for (int beat = 0; beat < BEATS; beat++) begin
+      {rd_beat_be[beat], rd_beat_data[beat]} = row_rd_data[beat*HALF_W+:HALF_W];
+    end
+  end
+
+  assign o_rd_data = rd_beat_data;
+  assign o_rd_be   = full_rd_r ? '1 : rd_beat_be;
 
   // Slot numbers are below SLOTS, so their upper bits are always zero.
   logic unused_slot_bits;
@@ -125,6 +164,20 @@ module awl_ingress_wdata
   endproperty
   assert property (p_slot_in_range)
   else $error("awl_ingress_wdata: slot out of range");
+
+  // A slot is read only after both beats are in and its write has committed, and it takes new
+  // beats only after it has been freed and taken again.
+  property p_read_not_written;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_rd_valid && fire) |-> (read_index != write_index);
+  endproperty
+  assert property (p_read_not_written)
+  else $error("awl_ingress_wdata: slot read in the cycle one of its beats is written");
+
+  property p_read_in_range;
+    @(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> (int'(i_rd_slot) < SLOTS);
+  endproperty
+  assert property (p_read_in_range)
+  else $error("awl_ingress_wdata: read slot out of range");
 
   property p_second_beat_has_head;
     @(posedge i_clk) disable iff (!i_rst_n) (fire && beat_r) |-> !waiting_empty;

@@ -226,6 +226,7 @@ module awl_top
   logic        [BEAT_BYTES-1:0]                   ls_rstrb;
 
   // INGRESS DATA SLOTS
+  logic                                           slot_rd_valid;
   cls_e                                           slot_rd_cls;
   logic        [    SLOT_W-1:0]                   slot_rd_slot;
   logic        [ LINE_BITS-1:0]                   slot_rd_data;
@@ -343,6 +344,7 @@ module awl_top
       .o_resv_wb_slot     (resv_wb_slot),
       .i_evt_trk_close    (evt_trk_close),
       .i_evt_wb_free      (evt_wb_free),
+      .i_slot_rd_valid    (slot_rd_valid),
       .i_slot_rd_cls      (slot_rd_cls),
       .i_slot_rd_slot     (slot_rd_slot),
       .o_slot_rd_data     (slot_rd_data),
@@ -548,6 +550,7 @@ module awl_top
       .i_rst_n            (i_rst_n),
       .i_commit           (commit),
       .o_bank_q_free      (bank_q_free),
+      .o_slot_rd_valid    (slot_rd_valid),
       .o_slot_rd_cls      (slot_rd_cls),
       .o_slot_rd_slot     (slot_rd_slot),
       .i_slot_rd_data     (slot_rd_data),

@@ -28,6 +28,7 @@ module awl_data_tb
   logic rst_n;
   commit_t commit;
   logic [DATA_BANKS-1:0][BANK_Q_CNT_W-1:0] bank_q_free;
+  logic slot_rd_valid;
   cls_e slot_rd_cls;
   logic [SLOT_W-1:0] slot_rd_slot;
   line_data_t slot_rd_data;
@@ -81,6 +82,7 @@ module awl_data_tb
       .i_rst_n            (rst_n),
       .i_commit           (commit),
       .o_bank_q_free      (bank_q_free),
+      .o_slot_rd_valid    (slot_rd_valid),
       .o_slot_rd_cls      (slot_rd_cls),
       .o_slot_rd_slot     (slot_rd_slot),
       .i_slot_rd_data     (slot_rd_data),
@@ -177,6 +179,8 @@ module awl_data_tb
   int seen_ecc;
   int seen_w_beats;
   int seen_releases;
+  int seen_fill_beat1;
+  int seen_fill_held;
 
   function automatic void fail(string message);
     errors++;
@@ -233,8 +237,12 @@ module awl_data_tb
   bit slot_busy[2][SLOTS];
   int slots_owed;
 
-  assign slot_rd_data = slot_data[slot_rd_cls==CLS_ST][slot_rd_slot[2:0]];
-  assign slot_rd_be   = slot_be[slot_rd_cls==CLS_ST][slot_rd_slot[2:0]];
+  // The slot line comes in the cycle after its read. In every other cycle the port carries
+  // random data, so a line taken in the wrong cycle shows up as a data mismatch.
+  bit slot_read_last;
+  int slot_read_cls;
+  int slot_read_slot;
+  int seen_slot_reads;
 
   // Trackers and the AXI read side.
   typedef struct {
@@ -299,6 +307,7 @@ module awl_data_tb
   // Stimulus controls.
   bit random_on;
   int backpressure;  // percent of cycles with the response port stalled
+  bit stall_long;  // response port ready in two cycles of every ten
   bit err_rsp_on;
   int lines_out;
   int inj_kind;  // 0 none, 1 single, 2 double
@@ -680,6 +689,7 @@ module awl_data_tb
 
   always @(posedge clk) begin
     cycle++;
+    drive_slot_data();
     if (reset_cycles > 0) begin
       hold_reset();
     end else begin
@@ -746,7 +756,7 @@ module awl_data_tb
     end
 
     commit <= commit_nxt;
-    rsp_ready <= (rand_below(100) >= backpressure);
+    rsp_ready <= stall_long ? (cycle % 10 >= 8) : (rand_below(100) >= backpressure);
     if (!err_rsp_valid || err_rsp_ready) begin
       if (rst_n && err_rsp_on && rand_below(40) == 0) begin
         int k;
@@ -795,15 +805,57 @@ module awl_data_tb
     end
   endfunction
 
+  // SLOT READ PORT
+  function automatic void drive_slot_data();
+    int c;
+    int s;
+    slot_read_last = 1'b0;
+    if (rst_n && slot_rd_valid) begin
+      c = (slot_rd_cls == CLS_ST) ? 1 : 0;
+      s = int'(slot_rd_slot);
+      if (slot_rd_cls != CLS_WB && slot_rd_cls != CLS_ST || s >= SLOTS || !slot_busy[c][s]) begin
+        fail($sformatf("read of slot %0d/%0d that holds no write", slot_rd_cls, s));
+      end else begin
+        slot_rd_data <= slot_data[c][s];
+        slot_rd_be   <= slot_be[c][s];
+        slot_read_last = 1'b1;
+        slot_read_cls  = c;
+        slot_read_slot = s;
+        seen_slot_reads++;
+        return;
+      end
+    end
+    slot_rd_data <= rand_line();
+    slot_rd_be   <= rand_be();
+  endfunction
+
   // SLOT RELEASE CHECK
   // A released slot gets fresh data at once, so data taken after its release shows up as a data
-  // mismatch.
+  // mismatch. The release comes in the cycle the line is taken, one cycle after the read.
+  bit slot_read_prev;
+  int slot_read_prev_cls;
+  int slot_read_prev_slot;
+
   function automatic void check_slots();
     int c;
     int s;
-    if (!slot_release) return;
+    bit read_prev;
+    int read_cls;
+    int read_slot;
+    read_prev = slot_read_prev;
+    read_cls = slot_read_prev_cls;
+    read_slot = slot_read_prev_slot;
+    slot_read_prev = slot_read_last;
+    slot_read_prev_cls = slot_read_cls;
+    slot_read_prev_slot = slot_read_slot;
+    if (!slot_release) begin
+      if (read_prev) fail("slot read without a release in the next cycle");
+      return;
+    end
     c = (slot_release_cls == CLS_ST) ? 1 : 0;
     s = int'(slot_release_slot);
+    if (!read_prev || c != read_cls || s != read_slot)
+      fail($sformatf("release of slot %0d/%0d not read in the cycle before", slot_release_cls, s));
     if (slot_release_cls != CLS_WB && slot_release_cls != CLS_ST || s >= SLOTS || !slot_busy[c][s])
     begin
       fail($sformatf("release of slot %0d/%0d that holds no write", slot_release_cls, s));
@@ -956,6 +1008,7 @@ module awl_data_tb
     fill_cmd_t cmd;
 
     if (fill_valid && fill_ready) begin
+      if (r_valid && r_beat && r_id == fill.buf_id) seen_fill_beat1++;
       t = fill_q.pop_front();
       trk[t].sent = 1'b1;
       id_draining[t%FILL_BUFS] = 1'b1;
@@ -1037,6 +1090,7 @@ module awl_data_tb
     D_MISS,
     D_WRITE_MISS,
     D_FORWARD,
+    D_MERGE,
     D_INJECT
   } step_e;
   typedef struct {
@@ -1069,6 +1123,7 @@ module awl_data_tb
         end
       end
       D_FORWARD: done = line_wb.exists(step.line) ? op_forward(line_wb[step.line]) : 1'b1;
+      D_MERGE: done = line_trk.exists(step.line) ? op_merge(line_trk[step.line]) : 1'b1;
       D_INJECT: begin
         inj_kind = step.value;
         inj_single <= (step.value == 1);
@@ -1219,6 +1274,56 @@ module awl_data_tb
     wait_quiet(2000);
   endtask
 
+  // A fill reader whose line waits four cycles or more for the response port.
+  int fill_wait_cycles;
+
+  always @(posedge clk) begin
+    if (!rst_n || !u_dut.fill_rd_valid || u_dut.fill_rd_take) begin
+      fill_wait_cycles <= 0;
+    end else begin
+      fill_wait_cycles <= fill_wait_cycles + 1;
+      if (fill_wait_cycles == 3) seen_fill_held++;
+    end
+  end
+
+  task automatic test_fill_hold();
+    int start_held;
+    int key;
+    logic [LINE_W-1:0] line;
+    $display("test: fill readers held by a stalled response port");
+    start_held = seen_fill_held;
+    stall_long = 1'b1;
+    for (int i = 0; i < 12; i++) begin
+      key  = (i % USED_SETS) * WAYS + (i / USED_SETS + 5) % WAYS;
+      line = make_line(TAGS + 4 + i, i % USED_SETS);
+      add_step(D_MISS, key, line, '0, '0, 4 + 3 * i);
+      if (i % 3 == 0) add_step(D_MERGE, 0, line, '0, '0, 0);
+      add_step(D_READ, (i + 1) % USED_SETS * WAYS + 1, '0, '0, '0, 0);
+    end
+    wait_quiet(8000);
+    stall_long = 1'b0;
+    for (int i = 0; i < 12; i++) begin
+      add_step(D_READ, (i % USED_SETS) * WAYS + (i / USED_SETS + 5) % WAYS, '0, '0, '0, 0);
+    end
+    wait_quiet(2000);
+    if (seen_fill_held == start_held) fail("no fill reader was held by the response port");
+  endtask
+
+  task automatic test_fill_beat1();
+    int start_beat1;
+    int key;
+    $display("test: fill command accepted in the cycle of its beat 1");
+    start_beat1 = seen_fill_beat1;
+    for (int i = 0; i < 4; i++) begin
+      key = (2 * i % USED_SETS) * WAYS + (i + 7) % WAYS;
+      add_step(D_MISS, key, make_line(TAGS + 20 + i, 2 * i % USED_SETS), '0, '0, 0);
+      wait_quiet(2000);
+      add_step(D_READ, key, '0, '0, '0, 0);
+      wait_quiet(2000);
+    end
+    if (seen_fill_beat1 == start_beat1) fail("no fill command came with its beat 1");
+  endtask
+
   task automatic test_random(int cycles, int stall, bit interleave);
     $display("test: random traffic, %0d cycles, %0d%% response stalls, first beats first %0b",
              cycles, stall, interleave);
@@ -1277,6 +1382,7 @@ module awl_data_tb
     owed = 0;
     foreach (slot_busy[c, s]) slot_busy[c][s] = 1'b0;
     slots_owed = 0;
+    slot_read_prev = 1'b0;
     foreach (trk[i]) begin
       trk[i].open = 1'b0;
       trk[i].sent = 1'b0;
@@ -1332,6 +1438,7 @@ module awl_data_tb
     random_on = 1'b0;
     use_pipe = 1'b0;
     backpressure = 0;
+    stall_long = 1'b0;
     err_rsp_on = 1'b0;
     first_beats_first = 1'b0;
     axi_latency_min = 2;
@@ -1348,6 +1455,10 @@ module awl_data_tb
     score(errors);
     test_victim_order();
     score(errors);
+    test_fill_hold();
+    score(errors);
+    test_fill_beat1();
+    score(errors);
     test_random(RANDOM_CYCLES, 0, 1'b0);
     score(errors);
     fill_rows();
@@ -1362,8 +1473,10 @@ module awl_data_tb
     $display("responses OK %0d, ERR %0d, POISON %0d; fills %0d, store lines %0d, forwards %0d",
              seen_status[STATUS_OK], seen_status[STATUS_ERR], seen_status[STATUS_POISON],
              seen_fills, seen_store_lines, seen_forwards);
-    $display("W beats %0d, slot releases %0d, ECC events %0d", seen_w_beats, seen_releases,
-             seen_ecc);
+    $display("fill commands with beat 1 %0d, held fill readers %0d", seen_fill_beat1,
+             seen_fill_held);
+    $display("W beats %0d, slot reads %0d, slot releases %0d, ECC events %0d", seen_w_beats,
+             seen_slot_reads, seen_releases, seen_ecc);
     $display("%0d checks, %0d errors", checks, errors);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

@@ -15,14 +15,25 @@ sources="rtl/awl_pkg.sv rtl/awl_data_pkg.sv rtl/prim/awl_fifo.sv rtl/prim/awl_rr
   rtl/prim/awl_secded_enc.sv rtl/prim/awl_secded_dec.sv rtl/prim/awl_ram_sp.sv
   rtl/awl_data_ecc_enc.sv rtl/awl_data_ecc_dec.sv rtl/awl_data_bank.sv rtl/awl_data_fill.sv
   rtl/awl_data_store.sv rtl/awl_data_rsp.sv rtl/awl_data.sv dv/unit/data/awl_data_tb.sv"
+wdata_sources="rtl/awl_pkg.sv rtl/prim/awl_fifo.sv rtl/awl_ingress_wdata.sv
+  dv/unit/data/awl_ingress_wdata_tb.sv"
+
+# The behavioural two-port RAM, or the synthesis copy on macro models that return random data
+# after a cycle without a read.
+ram_rtl="rtl/prim/awl_ram_2p.sv"
+ram_syn="syn/ram/awl_ram_2p.sv syn/ram/awl_fakeregfile_model.sv syn/ram/fakeregfile_32x46.sv
+  syn/ram/fakeregfile_64x64.sv syn/ram/fakeregfile_128x64.sv"
 
 passed=0
 failed=0
 
-# name | parameters
+# name | top module | RAM | parameters
 configs=(
-  "full|-GSETS=2048 -GWAYS=16 -GWB_ENTRIES=16"
-  "small|-GSETS=4 -GWAYS=4 -GWB_ENTRIES=4"
+  "full|awl_data_tb|rtl|-GSETS=2048 -GWAYS=16 -GWB_ENTRIES=16"
+  "small|awl_data_tb|rtl|-GSETS=4 -GWAYS=4 -GWB_ENTRIES=4"
+  "small_macro|awl_data_tb|syn|-GSETS=4 -GWAYS=4 -GWB_ENTRIES=4"
+  "wdata|awl_ingress_wdata_tb|rtl|"
+  "wdata_macro|awl_ingress_wdata_tb|syn|"
 )
 
 if [[ $build_dir == --configs ]]; then
@@ -32,15 +43,24 @@ fi
 mkdir -p "$build_dir/coverage"
 
 for entry in "${configs[@]}"; do
-  IFS='|' read -r name params <<<"$entry"
+  IFS='|' read -r name top ram params <<<"$entry"
   [[ $selected == "  " || $selected == *" $name "* ]] || continue
   dir="$build_dir/$name"
   log="$dir.log"
+  files=$sources
+  [[ $top == awl_ingress_wdata_tb ]] && files=$wdata_sources
+  # The synthesis copy of the wrapper is not counted in the RTL coverage.
+  ram_files=$ram_rtl
+  config_coverage=$coverage
+  if [[ $ram == syn ]]; then
+    ram_files=$ram_syn
+    config_coverage=
+  fi
   # shellcheck disable=SC2086
-  if verilator --binary -j 2 --quiet --assert --timing $coverage -Wno-fatal -Wno-lint -Wno-style \
-    --x-assign unique --x-initial unique --top-module awl_data_tb --Mdir "$dir" \
-    $params -GSEED="$seed" $sources >"$log" 2>&1 &&
-    "$dir/Vawl_data_tb" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+  if verilator --binary -j 2 --quiet --assert --timing $config_coverage -Wno-fatal -Wno-lint -Wno-style \
+    --x-assign unique --x-initial unique --top-module "$top" --Mdir "$dir" \
+    $params -GSEED="$seed" $ram_files $files >"$log" 2>&1 &&
+    "$dir/V$top" +verilator+rand+reset+2 +verilator+seed+"$seed" \
       +verilator+coverage+file+"$build_dir/coverage/$name.dat" >>"$log" 2>&1; then
     :
   fi
