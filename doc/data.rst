@@ -256,7 +256,36 @@ Unit testbench
 assertions on and random initial state. The testbench plays the tag pipeline, ingress slots, the
 trackers and the AXI side, and checks every response, line store beat, slot release, fill close
 and ECC event against a behavioural line memory. Memory is updated from the W beats, so write-back
-data is also checked when a line is read back from memory later.
+data is also checked when a line is read back from memory later. The slot line is driven in the
+cycle after its read and random data in every other cycle, and every release must name the slot
+read in the cycle before.
+
+The configurations are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Configuration
+     - Top
+     - Parameters and RAM wrapper
+   * - ``full``
+     - ``awl_data_tb``
+     - ``SETS = 2048``, ``WAYS = 16``, ``WB_ENTRIES = 16``, behavioural ``awl_ram_2p``
+   * - ``small``
+     - ``awl_data_tb``
+     - ``SETS = 4``, ``WAYS = 4``, ``WB_ENTRIES = 4``, behavioural ``awl_ram_2p``
+   * - ``small_macro``
+     - ``awl_data_tb``
+     - as ``small``, with the synthesis copy of ``awl_ram_2p`` on the macro models, which return
+       random data after a cycle without a read
+   * - ``wdata``
+     - ``awl_ingress_wdata_tb``
+     - ``SLOTS = 8``, behavioural ``awl_ram_2p``
+   * - ``wdata_macro``
+     - ``awl_ingress_wdata_tb``
+     - as ``wdata``, with the synthesis copy of ``awl_ram_2p``
+
+Coverage is not collected in the two macro configurations.
 
 .. list-table::
    :header-rows: 1
@@ -274,6 +303,13 @@ data is also checked when a line is read back from memory later.
        word clears it
    * - victim order
      - a miss whose victim read is queued behind five reads, with its fill delivered at once
+   * - fill hold
+     - 12 read misses, some with a merged reader, while the response port is ready in two
+       cycles of every ten, so that picked fill lines wait on copy R while other R beats land.
+       Fails unless some fill reader waited four cycles or more
+   * - fill beat 1
+     - four read misses, each alone, whose fill command is accepted in the cycle of its beat 1,
+       then a read of the filled way. Fails unless such a command was seen
    * - random
      - reads, writes, merges, read and write misses with and without a way, read errors, merged
        readers, write-through and write-around, forwards, misroute responses. Run once without
@@ -284,6 +320,10 @@ data is also checked when a line is read back from memory later.
    * - reset
      - reset in random traffic, an error response presented in the first cycle after reset, then
        the basic test
+   * - slot reads (``wdata`` configurations)
+     - 20,000 cycles of random writes and slot reads, full-line and partial, with reads in cycles
+       in which a beat lands in another slot. Each line is checked in the cycle after its read and
+       in every cycle until the next read
 
 Results of ``dv/unit/data/run.sh`` with seeds 1 to 4:
 
@@ -497,16 +537,20 @@ At 256 sets the tag rows are 720 bits wide, so a tag write buffer is 1,452 bits 
 Assertions and tests
 --------------------
 
-The present assertions stay. New ones: no read of a row written in the same cycle in any of the
-four buffers, a load follows every grant by exactly one cycle, no bank access within one cycle of
-another (``p_sram_spacing`` already covers this), one line store write per cycle counting copies in
-their write cycle, and forwards and W never read the same array in one cycle.
+The present assertions stay. These are built: no read of a row written in the same cycle in the
+fill copies (``p_reader_copy_not_written``, ``p_bank_copy_not_written``) and in the write-data
+buffers (``p_read_not_written``), a load after every grant and a grant before every load
+(``p_load_follows_grant``, ``p_load_has_grant``), and one line store write per cycle counting
+copies in their write cycle (``p_one_store_write``). ``p_sram_spacing`` already keeps bank accesses
+two cycles apart. The line store ones (no read of an entry written in the same cycle, forwards and
+W never in one array in one cycle) come with the line store.
 
-The data unit testbench must model the slot port with data one cycle after the request. The rate
-test and the top-level performance tests measure whether the rates hold. New directed cases:
+The data unit testbench models the slot port with data one cycle after the request. The rate
+test and the top-level performance tests measure whether the rates hold. The tests "fill hold"
+and "fill beat 1" of the unit testbench cover fill picks held by the response port and a fill
+command accepted in the cycle of its own beat 1, and the ``wdata`` configurations cover slot reads
+while beats land in other slots. These directed cases are still to be written:
 
-- a fill whose beat 1 arrives in the cycle another buffer is picked for a reader, and a fill
-  command accepted in the cycle of its own beat 1;
 - W streaming back-to-back entries while a forward of one of them is fetched and a victim lands
   in another;
 - a slot copy whose grant falls in the cycle before a landing, which must wait one cycle;

@@ -158,7 +158,8 @@ The plan that moves the fill buffers, the write-back line store and the WB and S
 buffers from flops into ``awl_ram_2p`` was reviewed in the same way, from the requirements, the
 architecture, the slice interface (section "RAM wrappers") and the plan itself (data bank notes,
 section "Line buffers in RAM", and ingress unit note, section "Write data in RAM"). The RTL was not
-read. The plan is not built yet, so none of these fixes is in the RTL.
+read. The fixes of LB1 and LB4 are built with the fill buffers, the bank grant and load cycle and
+the slot read port. The line store part of the plan is not built yet.
 
 .. list-table::
    :header-rows: 1
@@ -181,9 +182,12 @@ read. The plan is not built yet, so none of these fixes is in the RTL.
        in the cycle after each read or by keeping the last read address enabled. Copy R is the only
        user that needs its output for more than one cycle, and its held row is never written while
        the reader waits because its buffer is busy, so a repeated read is safe there.
-     - new test: data unit testbench holds the response channel off for several cycles after a
-       fill pick, run on the synthesis copy of the wrapper with a macro model that returns X when
-       not read. The netlist top-level test runs with response backpressure.
+     - The synthesis copy of ``awl_ram_2p`` keeps the last read in an output register and shows it
+       until the next read. Data unit testbench, test "fill hold", in configuration
+       ``small_macro`` (synthesis copy of the wrapper on macro models that return random data
+       after a cycle without a read), and configuration ``wdata_macro`` for the slot buffers.
+       Both fail when the hold is removed from a copy of the wrapper. The netlist top-level test
+       with response backpressure has not been run.
    * - LB2
      - A victim read of bank 2 lands in the line store in cycle ``L``. The plan says that a slot
        copy "keeps out of the cycle after each landing". Built as written, a copy granted in
@@ -215,7 +219,9 @@ read. The plan is not built yet, so none of these fixes is in the RTL.
      - specification gap
      - Update the slice interface, section "Data banks", with ``o_slot_rd_valid``, the one-cycle
        slot data, the release timing and the forward fetch, in the same change as the RTL.
-     - data unit testbench with the slot port modelled from the updated interface
+     - Data unit testbench, every test, with the slot line driven one cycle after the read and
+       random data in every other cycle, and a check that each release names the slot read in the
+       cycle before
 
 We also checked these points and found no fault:
 
@@ -241,7 +247,9 @@ We also checked these points and found no fault:
   present bit follow that write and not the grant in ``t``, so that AW and W never read the entry
   in the cycle it is written.
 - The text allows a fill command to be accepted in the cycle of beat 1. The pick and the copy B
-  grant must then come at least one cycle after the accept, as the timing table shows.
+  grant must then come at least one cycle after the accept, as the timing table shows. Both are
+  gated by the registered command flag, and the data unit testbench test "fill beat 1" counts
+  commands accepted with their beat 1.
 - Reset. Every read of the four buffers is gated by reset state (busy, present and full-line flags,
   pick and load registers), and no port accepts a transfer until the tag walk ends, so no RAM row is
   read before it is written after a reset.
@@ -249,6 +257,7 @@ We also checked these points and found no fault:
   flops and gate the RAM data. The write-data channels carry no poison, so there is nothing to
   carry through the write-data RAM.
 - With ``WB_CREDITS`` or ``ST_CREDITS`` at 1 the wrapper address would be ``$clog2(1) = 0`` bits
-  wide. The parameter table gives no minimum for the credits.
+  wide. The parameter table gives no minimum for the credits. It now gives 2 as the minimum of
+  every class, and ``awl_ingress_wdata`` stops elaboration below 2 slots.
 - The fill RAMs keep 16 rows at any ``TRACKERS``, and the two copies double the fill data state in
   a formal build that contains ``awl_data``.

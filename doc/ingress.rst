@@ -88,9 +88,8 @@ starts at the class size after reset, and one credit per class leaves per cycle 
 ``i_init_done`` has been seen. The request ports are ready from the cycle after ``i_init_done``
 rises, which is never later than the first credit.
 
-The line data buffers are flops rather than RAM, because ``o_slot_rd_data`` must return a whole
-line in the cycle that ``awl_data`` asks for it. Each write class keeps a queue of the slots that
-still wait for data, in request order. ``o_cwd_ready`` (``o_swd_ready``) is high while that queue
+The line data of each write class is held in RAM (section "Write data in RAM"). Each write class
+keeps a queue of the slots that still wait for data, in request order. ``o_cwd_ready`` (``o_swd_ready``) is high while that queue
 is not empty, or when a write is accepted in the same cycle, whose beat 0 then goes straight to its
 new slot. Byte enables of a full-line write read back as all ones.
 
@@ -335,17 +334,26 @@ all of them except the two ``cex`` tests.
 Write data in RAM
 =================
 
-This is the planned change, not yet built. Each write class keeps its line data in one
-``awl_ram_2p`` of ``SLOTS`` rows by 576 bits, 8 x 576 at the default credits. Beat ``b`` of a slot
-is bits ``288b`` up of its row, 256 data bits followed by 32 byte enables. A write-data beat is
-written in the cycle it is accepted, masked to its half, so ``o_cwd_ready`` and ``o_swd_ready``
-keep their rules. The full-line flags stay in flops.
+Each write class keeps its line data in one ``awl_ram_2p`` of ``SLOTS`` rows by 576 bits, 8 x 576
+at the default credits. Beat ``b`` of a slot is bits ``288b`` up of its row, 256 data bits
+followed by 32 byte enables. A write-data beat is written in the cycle it is accepted, masked to
+its half, so ``o_cwd_ready`` and ``o_swd_ready`` keep their rules. The full-line flags stay in
+flops. ``SLOTS`` must be at least 2, which gives the RAM a one-bit address, so ``WB_CREDITS`` and
+``ST_CREDITS`` are at least 2.
 
-The slot read port gains ``i_slot_rd_valid``. The class and slot given with it are read in that
-cycle, and ``o_slot_rd_data`` and ``o_slot_rd_be`` follow in the next cycle from the RAM of the
-registered class, with the byte enables forced to all ones for a full-line write. The data holds
-until the next slot read. ``i_slot_release`` still arrives one cycle after the read, so slot
-freeing and credits are unchanged. A slot is read only after both of its beats have arrived, and
-it is written again only after it has been freed and taken by a new write, so a read and a write
-of one row never fall in the same cycle. An assertion checks this. The data bank notes, section
-"Line buffers in RAM", give the timing on the data side.
+``awl_data`` reads a slot with ``i_slot_rd_valid``, ``i_slot_rd_cls`` and ``i_slot_rd_slot``.
+Only the RAM of that class is read. ``o_slot_rd_data`` and ``o_slot_rd_be`` follow in the next
+cycle from the RAM of the class registered at the read, with the byte enables forced to all ones
+when the full-line flag, also taken at the read, is set. The line holds until the next slot
+read. ``i_slot_release`` arrives in the cycle the line is delivered, one cycle after the
+read, so slot freeing and credits are unchanged.
+
+A slot is read only after both of its beats have arrived and its write has committed, and it is
+written again only after it has been freed and taken by a new write, at least two cycles after the
+read. A read and a beat write of one row therefore never fall in the same cycle, and an assertion
+in ``awl_ingress_wdata`` checks this.
+
+The data unit testbench has a configuration for ``awl_ingress_wdata`` alone. It reads slots while
+beats land in other slots, full-line and partial, checks each line and its byte enables in the
+cycle after the read and again in every cycle until the next read, and runs on the behavioural
+wrapper and on the synthesis copy of the wrapper over its macro models.
