@@ -24,11 +24,11 @@ module awl_data_bank
     output logic                  o_fill_ok,
     input  logic                  i_fill_gnt,
     input  logic [     ROW_W-1:0] i_fill_row,
-    input  logic [ LINE_BITS-1:0] i_fill_load_data,
+    input  logic [ LINE_BITS-1:0] i_fill_data,
     output logic                  o_slot_req,
     input  logic                  i_slot_gnt,
-    input  logic [ LINE_BITS-1:0] i_slot_load_data,
-    input  logic [LINE_BYTES-1:0] i_slot_load_be,
+    input  logic [ LINE_BITS-1:0] i_slot_data,
+    input  logic [LINE_BYTES-1:0] i_slot_be,
     output logic                  o_store_req,
     input  logic                  i_store_gnt,
     output logic                  o_fwd_req,
@@ -320,15 +320,15 @@ module awl_data_bank
       ram_addr_nxt = RAM_ADDR_W'(load_cmd_r.row);
       if (load_fill_r) begin
         ram_we_nxt   = 1'b1;
-        ram_data_nxt = i_fill_load_data;
+        ram_data_nxt = i_fill_data;
         ram_flip_nxt = i_inj_flip;
       end else if (load_cmd_r.kind == CMD_WR_FULL) begin
         ram_we_nxt   = 1'b1;
-        ram_data_nxt = i_slot_load_data;
+        ram_data_nxt = i_slot_data;
         ram_flip_nxt = i_inj_flip;
       end else begin
-        ram_data_nxt = i_slot_load_data;
-        ram_be_nxt   = i_slot_load_be;
+        ram_data_nxt = i_slot_data;
+        ram_be_nxt   = i_slot_be;
       end
     end else if (issue_read) begin
       ram_en_nxt   = 1'b1;

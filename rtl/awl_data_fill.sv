@@ -30,7 +30,7 @@ module awl_data_fill
     output logic                                     o_wr_valid,
     output logic [DATA_BANK_W-1:0]                   o_wr_bank,
     output logic [      ROW_W-1:0]                   o_wr_row,
-    output logic [  LINE_BITS-1:0]                   o_wr_load_data,
+    output logic [  LINE_BITS-1:0]                   o_wr_data,
 
     // READERS
     output logic                 o_rd_valid,
@@ -154,7 +154,7 @@ module awl_data_fill
       .i_clk    (i_clk),
       .i_rd_en  (o_wr_valid),
       .i_rd_addr(wr_idx),
-      .o_rd_data(o_wr_load_data),
+      .o_rd_data(o_wr_data),
       .i_wr_en  (i_r_valid),
       .i_wr_addr(i_r_id),
       .i_wr_data(beat_line),
