@@ -325,25 +325,37 @@ Coverage is not collected in the two macro configurations.
        in which a beat lands in another slot. Each line is checked in the cycle after its read and
        in every cycle until the next read
 
-Results of ``dv/unit/data/run.sh`` with seeds 1 to 4:
+Results of ``dv/unit/data/run.sh`` with seed 1:
 
 .. list-table::
    :header-rows: 1
 
-   * - Size
+   * - Configuration
      - Tests
      - Response rate (target 0.45)
-   * - ``SETS = 2048``, ``WAYS = 16``, ``WB_ENTRIES = 16``
-     - 8 passed, 0 failed
+   * - ``full``
+     - 10 passed, 0 failed
      - 0.500 lines per cycle
-   * - ``SETS = 4``, ``WAYS = 4``, ``WB_ENTRIES = 4``
-     - 8 passed, 0 failed
+   * - ``small``
+     - 10 passed, 0 failed
      - 0.500 lines per cycle
+   * - ``small_macro``
+     - 10 passed, 0 failed
+     - 0.500 lines per cycle
+   * - ``wdata``
+     - 1 passed, 0 failed
+     -
+   * - ``wdata_macro``
+     - 1 passed, 0 failed
+     -
+
+Seeds 2 to 4 were not run with the buffers in RAM.
 
 The rate is counted in simulated cycles. We also checked by hand that the testbench fails when the
 fill write is let past the victim read, when the poison pattern is left out of the merge, and when
 allocation does not clear the present bit of a line store entry. These edits were made on copies
-and are not kept.
+and are not kept. In the same way, a copy of the synthesis wrapper without its read hold fails
+the "fill hold" test and three others in ``small_macro``, and fails ``wdata_macro``.
 
 Open points
 ===========
