@@ -79,7 +79,8 @@ A full write, a partial write and a fill write take their line from a buffer RAM
 one cycle after it is read. The bank therefore grants the buffer read in one cycle (the grant) and
 loads its SRAM request from the buffer output in the next (the load). A grant pops the head, or
 marks the fill write done, and puts the command into a load register, which reserves the bank for
-the next cycle. ``o_wr_now`` and the injection flip apply in the load cycle.
+the next cycle. A write raises ``o_wr_now`` at its grant, so an injection is reported done as
+early as when writes issued in that cycle, and the flip waits in the load register until the load.
 
 A bank can grant a buffer read when it is idle, or in the cycle of an SRAM access (``gap_r``) when
 no merge is pending and no load is waiting. Reads issue only when the bank is idle. The grant of

@@ -108,7 +108,7 @@ module awl_data_bank
   logic load_fill_nxt;
   bank_cmd_t load_cmd_r;
   bank_cmd_t load_cmd_nxt;
-  logic load_write;
+  logic [1:0] load_flip_r;  // injection taken at the grant
   logic load_read;
   bank_cmd_t stage_in;
 
@@ -282,17 +282,20 @@ module awl_data_bank
   end
 
   always_ff @(posedge i_clk) begin
-    load_cmd_r <= load_cmd_nxt;
+    load_cmd_r  <= load_cmd_nxt;
+    load_flip_r <= i_inj_flip;
   end
 
-  assign load_write = load_r && (load_fill_r || load_cmd_r.kind == CMD_WR_FULL);
-  assign load_read  = load_r && !load_fill_r && (load_cmd_r.kind == CMD_WR_PART);
+  assign load_read = load_r && !load_fill_r && (load_cmd_r.kind == CMD_WR_PART);
   assign issue_read = issue_rsp || (o_store_req && i_store_gnt) || load_read;
 
+  // A write reports itself to the injection logic at its grant, so an injection is done as early
+  // as before the grant and load cycle, and the flip waits in the load register.
   assign last_valid = stage_valid_r[LAST_STAGE];
-  assign last_cmd   = stage_cmd_r[LAST_STAGE];
-  assign merge_now  = last_valid && (last_cmd.kind == CMD_WR_PART);
-  assign o_wr_now   = merge_now || load_write;
+  assign last_cmd = stage_cmd_r[LAST_STAGE];
+  assign merge_now = last_valid && (last_cmd.kind == CMD_WR_PART);
+  assign o_wr_now   = merge_now || i_fill_gnt ||
+      (o_slot_req && i_slot_gnt && head.kind == CMD_WR_FULL);
 
   // SRAM REQUEST
   // The write is registered as raw data, poison flags and the injection flip, and the check bits
@@ -321,11 +324,11 @@ module awl_data_bank
       if (load_fill_r) begin
         ram_we_nxt   = 1'b1;
         ram_data_nxt = i_fill_data;
-        ram_flip_nxt = i_inj_flip;
+        ram_flip_nxt = load_flip_r;
       end else if (load_cmd_r.kind == CMD_WR_FULL) begin
         ram_we_nxt   = 1'b1;
         ram_data_nxt = i_slot_data;
-        ram_flip_nxt = i_inj_flip;
+        ram_flip_nxt = load_flip_r;
       end else begin
         ram_data_nxt = i_slot_data;
         ram_be_nxt   = i_slot_be;
