@@ -352,6 +352,11 @@ Results of ``dv/unit/data/run.sh`` with seed 1:
 
 Seeds 2 to 4 were not run with the buffers in RAM.
 
+With the buffers in RAM the top-level performance tests of ``make test`` (seed 1) measured 0.500
+lines per cycle on the response channel in ``perf_read_hits`` (target 0.45) and 0.485 lines per
+cycle on AXI R in ``perf_stream_miss`` (target 0.40). In ``perf_isolation`` partition B kept its
+solo hit rate (ratio 1.0003, target 0.95).
+
 The rate is counted in simulated cycles. We also checked by hand that the testbench fails when the
 fill write is let past the victim read, when the poison pattern is left out of the merge, and when
 allocation does not clear the present bit of a line store entry. These edits were made on copies
