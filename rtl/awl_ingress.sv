@@ -91,6 +91,7 @@ module awl_ingress
     input  logic                        i_evt_wb_free,
 
     // DATA SLOTS
+    input  logic                  i_slot_rd_valid,
     input  cls_e                  i_slot_rd_cls,
     input  logic [    SLOT_W-1:0] i_slot_rd_slot,
     output logic [ LINE_BITS-1:0] o_slot_rd_data,
@@ -307,6 +308,7 @@ module awl_ingress
   logic [LINE_BYTES-1:0] core_line_be;
   logic [ LINE_BITS-1:0] stash_line_data;
   logic [LINE_BYTES-1:0] stash_line_be;
+  logic                  slot_rd_stash_r;
 
   awl_ingress_wdata #(
       .SLOTS(WB_CREDITS)
@@ -324,6 +326,7 @@ module awl_ingress
       .i_wd_last  (i_cwd_last),
       .o_done     (core_data_done),
       .o_done_slot(core_data_slot),
+      .i_rd_valid (i_slot_rd_valid && (i_slot_rd_cls == CLS_WB)),
       .i_rd_slot  (i_slot_rd_slot),
       .o_rd_data  (core_line_data),
       .o_rd_be    (core_line_be)
@@ -345,6 +348,7 @@ module awl_ingress
       .i_wd_last  (i_swd_last),
       .o_done     (stash_data_done),
       .o_done_slot(stash_data_slot),
+      .i_rd_valid (i_slot_rd_valid && (i_slot_rd_cls == CLS_ST)),
       .i_rd_slot  (i_slot_rd_slot),
       .o_rd_data  (stash_line_data),
       .o_rd_be    (stash_line_be)
@@ -354,8 +358,17 @@ module awl_ingress
                                      : '0) |
       (stash_data_done ? (MASK_ST & (ENTRIES'(1) << (BASE_ST + int'(stash_data_slot)))) : '0);
 
-  assign o_slot_rd_data = (i_slot_rd_cls == CLS_ST) ? stash_line_data : core_line_data;
-  assign o_slot_rd_be = (i_slot_rd_cls == CLS_ST) ? stash_line_be : core_line_be;
+  // Slot data comes one cycle after the read, from the buffer of the class read then.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_rd_stash_r <= 1'b0;
+    end else if (i_slot_rd_valid) begin
+      slot_rd_stash_r <= (i_slot_rd_cls == CLS_ST);
+    end
+  end
+
+  assign o_slot_rd_data = slot_rd_stash_r ? stash_line_data : core_line_data;
+  assign o_slot_rd_be   = slot_rd_stash_r ? stash_line_be : core_line_be;
 
   // ENTRIES
   awl_ingress_entries #(
