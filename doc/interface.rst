@@ -39,7 +39,7 @@ Parameters
      - write-back buffer entries, 4 to 16
    * - ``RD_CREDITS``, ``WB_CREDITS``, ``ST_CREDITS``
      - 16, 8, 8
-     - credits of each request class, 2 to 16
+     - credits of each request class, 1 to 16
 
 The formal build uses ``SETS = 4``, ``WAYS = 4``, ``TRACKERS = 4``. The layout build uses
 ``SETS = 256``. Fixed widths and encodings are in ``rtl/awl_pkg.sv``.

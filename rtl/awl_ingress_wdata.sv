@@ -32,7 +32,8 @@ module awl_ingress_wdata
 );
 
   localparam int COUNT_W = $clog2(SLOTS + 1);
-  localparam int INDEX_W = $clog2(SLOTS);
+  localparam int ROWS = (SLOTS > 1) ? SLOTS : 2;  // a one-slot class keeps an unused second row
+  localparam int INDEX_W = $clog2(ROWS);
   localparam int HALF_W = BEAT_W + BEAT_BYTES;  // one beat and its byte enables
   localparam int ROW_W = BEATS * HALF_W;
 
@@ -55,10 +56,6 @@ module awl_ingress_wdata
   logic [INDEX_W-1:0]                 write_index;
   logic [INDEX_W-1:0]                 push_index;
   logic [INDEX_W-1:0]                 read_index;
-
-  if (SLOTS < 2) begin : g_slots_check
-    $error("awl_ingress_wdata: SLOTS must be at least 2");
-  end
 
   // WRITES WAITING FOR DATA
   awl_fifo #(
@@ -103,7 +100,7 @@ module awl_ingress_wdata
   assign row_wr_mask = beat_r ? {{HALF_W{1'b1}}, {HALF_W{1'b0}}} : {{HALF_W{1'b0}}, {HALF_W{1'b1}}};
 
   awl_ram_2p #(
-      .DEPTH(SLOTS),
+      .DEPTH(ROWS),
       .WIDTH(ROW_W)
   ) u_lines (
       .i_clk    (i_clk),
