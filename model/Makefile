@@ -27,12 +27,15 @@ PIPE_THREE_DEPTH := 21
 
 clear = -e 's/^\(  FIX_$(1):\) true;/\1 false;/'
 
-# Two readers and two writers on three lines and one way find a request that
-# loses its replays to younger ones while the single reservation of its pool
-# is held by an entry asleep for another reason. The liveness pass is left
-# out to keep the search within the time limit.
+# With one reservation per pool, two readers and two writers on three lines
+# and one way find a request that loses its replays to younger ones while the
+# reservation is held by an entry asleep for another reason. To keep the
+# search within the time limit, data ages, the liveness pass and the second
+# allowed loss are left out, and the verifier runs three threads.
 MSGS_OVERTAKE := -e 's/^\(  WR_ENTRIES:\) 1;/\1 2;/' -e 's/^\(  WAYS:\) 2;/\1 1;/' \
-                 -e '/^-- PROGRESS/,$$d'
+                 -e 's/^\(  SINGLE_RESERVATION:\) false;/\1 true;/' \
+                 -e 's/^\(  TRACK_DATA:\) true;/\1 false;/' \
+                 -e 's/^\(  LOSS_MAX:\) 2;/\1 1;/' -e '/^-- PROGRESS/,$$d'
 
 CHECKS := awl_msgs awl_msgs_writes awl_msgs_errors awl_msgs_four awl_msgs_errors_hold \
           awl_msgs_four_hold awl_pipe awl_pipe_noalloc awl_pipe_three
@@ -112,6 +115,7 @@ $(BUILD)/cex_window_depth.m: awl_pipe.m | $(BUILD)
 	sed -e 's/^\(  WINDOW:\) 3;/\1 2;/' $< > $@
 $(BUILD)/cex_single_reservation.m: awl_msgs.m | $(BUILD)
 	sed $(MSGS_OVERTAKE) $< > $@
+$(BUILD)/cex_single_reservation.c: RUMURFLAGS := --threads 3
 
 # VERIFIERS
 

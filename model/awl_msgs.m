@@ -13,6 +13,8 @@ const
   CLEANS: false;      -- the write class may issue cleans
   LOSS_MAX: 2;        -- replays that a request may lose to younger ones
   HOLD_MAY_ALLOC: false;  -- the set rule holds reads and full-line writes, hit or miss
+  SINGLE_RESERVATION: false;  -- one reservation per pool, the form of finding P3
+  TRACK_DATA: true;   -- data ages, dropped only to cut a search down
 
   -- data ages: newest write, older, or a corrupt merge
   STALE: 1;
@@ -52,15 +54,15 @@ type
     rank: RankT;          -- arrival order of uncommitted entries
     slept: boolean;
     why: Reason;          -- last return reason
-    want_trk: boolean;    -- returned for a tracker since accept
-    want_wb: boolean;     -- returned for a write-back entry since accept
+    want_trk: boolean;    -- tracker reservation, held from the first return for it
+    want_wb: boolean;     -- write-back reservation, held likewise
     on_trk: TrkT;         -- fill it waits for
     on_wb: WbT;           -- entry it forwards from
     overtaken: boolean;   -- a younger request took what it waits for
     losses: LossT;
   end;
 
-  -- one reservation per pool, for the entry named
+  -- single reservation of a pool, for the entry named
   ResvRec: record
     on: boolean;
     e: EntryT;
@@ -251,16 +253,54 @@ begin
   return r.on & r.e = e;
 end;
 
--- While a pool is reserved, its last free member is kept for the holder,
+-- Entry f holds a reservation of the pool that r names.
+function Wants(f: EntryT; r: Reason): boolean;
+begin
+  if !Uncommitted(f) then
+    return false;
+  elsif r = R_TRK then
+    return entry[f].want_trk;
+  else
+    return entry[f].want_wb;
+  endif;
+end;
+
+-- Free members kept from e: one for every older holder when e holds a
+-- reservation, and one for every holder when it does not.
+function Kept(e: EntryT; r: Reason): 0..ENTRIES;
+var n: 0..ENTRIES;
+begin
+  n := 0;
+  if FIX_RESERVE then
+    for f: EntryT do
+      if f != e & Wants(f, r) then
+        if !Wants(e, r) | entry[f].rank < entry[e].rank then
+          n := n + 1;
+        endif;
+      endif;
+    endfor;
+  endif;
+  return n;
+end;
+
+-- With a single reservation its last free member is kept for the holder,
 -- and any other request needs two free.
 function HasTrkFor(e: EntryT): boolean;
 begin
-  return FreeTrks() >= 2 | (FreeTrks() = 1 & (!resv_trk.on | resv_trk.e = e));
+  if SINGLE_RESERVATION then
+    return FreeTrks() >= 2 | (FreeTrks() = 1 & (!resv_trk.on | resv_trk.e = e));
+  else
+    return FreeTrks() > Kept(e, R_TRK);
+  endif;
 end;
 
 function HasWbFor(e: EntryT): boolean;
 begin
-  return FreeWbs() >= 2 | (FreeWbs() = 1 & (!resv_wb.on | resv_wb.e = e));
+  if SINGLE_RESERVATION then
+    return FreeWbs() >= 2 | (FreeWbs() = 1 & (!resv_wb.on | resv_wb.e = e));
+  else
+    return FreeWbs() > Kept(e, R_WB);
+  endif;
 end;
 
 function FreeTrk(): TrkT;
@@ -283,23 +323,12 @@ begin
   error "no write-back entry";
 end;
 
--- Raises a reservation for the oldest uncommitted entry that has been
--- returned for want of that pool, when none is held. It stays with that
--- entry until the entry commits, whatever its later returns.
-function Wants(f: EntryT; r: Reason): boolean;
-begin
-  if !Uncommitted(f) then
-    return false;
-  elsif r = R_TRK then
-    return entry[f].want_trk;
-  else
-    return entry[f].want_wb;
-  endif;
-end;
-
+-- The single reservation goes to the oldest uncommitted entry that has
+-- been returned for want of that pool, when none is held. It stays with
+-- that entry until the entry commits, whatever its later returns.
 procedure Raise(var resv: ResvRec; r: Reason);
 begin
-  if FIX_RESERVE & !resv.on then
+  if SINGLE_RESERVATION & FIX_RESERVE & !resv.on then
     for f: EntryT do
       if Wants(f, r) then
         if !resv.on then
@@ -343,23 +372,25 @@ end;
 -- A write to line x commits, so every copy of x is one version older.
 procedure BumpLine(x: LineT);
 begin
-  if mem[x] = 0 then
-    mem[x] := STALE;
+  if TRACK_DATA then
+    if mem[x] = 0 then
+      mem[x] := STALE;
+    endif;
+    for w: WayT do
+      if way[w].valid & way[w].line = x & !isundefined(way[w].data) then
+        if way[w].data = 0 then
+          way[w].data := STALE;
+        endif;
+      endif;
+    endfor;
+    for b: WbT do
+      if WbLive(b) & wb[b].line = x then
+        if wb[b].data = 0 then
+          wb[b].data := STALE;
+        endif;
+      endif;
+    endfor;
   endif;
-  for w: WayT do
-    if way[w].valid & way[w].line = x & !isundefined(way[w].data) then
-      if way[w].data = 0 then
-        way[w].data := STALE;
-      endif;
-    endif;
-  endfor;
-  for b: WbT do
-    if WbLive(b) & wb[b].line = x then
-      if wb[b].data = 0 then
-        wb[b].data := STALE;
-      endif;
-    endif;
-  endfor;
   for e: EntryT do
     assert !((entry[e].st = E_FILL | entry[e].st = E_FWD) & entry[e].line = x)
       "a write commits while a read of its line waits for data";
@@ -421,8 +452,11 @@ begin
 end;
 
 -- A replay that ends asleep again after a younger request took what it
--- waited for is a lost replay.
+-- waited for is a lost replay. The return that first gives an entry its
+-- own reservation replays it at once, because the members it was refused
+-- may all have been kept for older holders, and no event need follow.
 procedure Sleep(e: EntryT; r: Reason);
+var first: boolean;
 begin
   if entry[e].overtaken then
     if entry[e].losses <= LOSS_MAX then
@@ -430,6 +464,7 @@ begin
     endif;
     assert entry[e].losses <= LOSS_MAX "a sleeping request loses its replay without bound";
   endif;
+  first := (r = R_TRK & !entry[e].want_trk) | (r = R_WB & !entry[e].want_wb);
   entry[e].overtaken := false;
   entry[e].st := E_SLEEP;
   entry[e].slept := true;
@@ -439,9 +474,14 @@ begin
   elsif r = R_WB then
     entry[e].want_wb := true;
   endif;
+  if first & FIX_RESERVE & !SINGLE_RESERVATION then
+    entry[e].st := E_READY;
+  endif;
 end;
 
--- Entry s holds the reservation that covers what it waits for.
+-- Entry s holds the single reservation that covers what it waits for. An
+-- entry with its own reservation is not covered, so a younger request that
+-- takes a member of its pool still counts against it.
 function Covered(s: EntryT; r: Reason): boolean;
 begin
   return (r = R_TRK & Holds(resv_trk, s)) | (r = R_WB & Holds(resv_wb, s));
@@ -892,9 +932,28 @@ ruleset e: EntryT; w: WayT; alloc: boolean do
     (PicksWay(e) -> (!alloc | !AnyCandidate() | !Pending(w))) &
     (!PicksWay(e) -> alloc)
   ==>
+  var held_trk: boolean;
+  var held_wb: boolean;
+  var free_trk: 0..TRACKERS;
+  var free_wb: 0..WBUFS;
   begin
+    held_trk := Wants(e, R_TRK);
+    held_wb := Wants(e, R_WB);
+    free_trk := FreeTrks();
+    free_wb := FreeWbs();
     Commit(e, w, alloc);
     Reserve();
+
+    -- a holder that commits without a member of its pool wakes that pool's
+    -- sleepers, because a younger holder may have been refused for it alone
+    if FIX_RESERVE & !SINGLE_RESERVATION & !Uncommitted(e) then
+      if held_trk & FreeTrks() = free_trk then
+        WakeOn(true);
+      endif;
+      if held_wb & FreeWbs() = free_wb then
+        WakeOn(false);
+      endif;
+    endif;
   end;
 end;
 
@@ -955,15 +1014,17 @@ ruleset b: WbT do
   var x: LineT;
   begin
     x := wb[b].line;
-    if wb[b].kind = K_AROUND then
-      -- strobes merge only into the version that the write was made against
-      if wb[b].data = 0 & mem[x] = STALE then
-        mem[x] := 0;
+    if TRACK_DATA then
+      if wb[b].kind = K_AROUND then
+        -- strobes merge only into the version that the write was made against
+        if wb[b].data = 0 & mem[x] = STALE then
+          mem[x] := 0;
+        else
+          mem[x] := GARBAGE;
+        endif;
       else
-        mem[x] := GARBAGE;
+        mem[x] := wb[b].data;
       endif;
-    else
-      mem[x] := wb[b].data;
     endif;
     wb[b].st := W_ISSUED;
   end;
