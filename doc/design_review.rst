@@ -107,8 +107,9 @@ where the table says otherwise.
      - A request returned for want of a tracker or write-back entry loses every freed one to
        younger operations already in the pipeline.
      - starvation
-     - The last free tracker or entry is reserved for the oldest such sleeper.
-     - test ``cex_reserve``
+     - Every request returned for want of a tracker or entry holds its own reservation of that
+       pool until it commits, and free members are kept for the holders in age order.
+     - test ``cex_reserve`` and the message model (target ``cex_reserve``)
    * - R5
      - A maintenance clean reports completion while its last write-backs wait for AXI W, so a
        device reads stale memory.
@@ -144,8 +145,9 @@ where the table says otherwise.
      - Every request returned for a pool holds its own reservation until it commits. Free members
        are kept for the holders in age order, a request without a reservation needs more free
        members than there are holders, and the return that gives a reservation replays at once.
-     - test ``cex_single_reservation`` and the tag pipeline unit testbench. The message model
-       still has one reservation per pool.
+     - test ``cex_single_reservation``, the tag pipeline unit testbench, and the message model,
+       which checks the rule as built and shows the case with one reservation per pool (target
+       ``cex_single_reservation``)
    * - T1
      - ``RREADY`` computed from ``RID`` in the same cycle fails setup by 9 ps between the input and
        output delays of the memory port.

@@ -12,10 +12,11 @@ buffer, forwarding window, searches and reservations. Both run under rumur.
 ``make model`` installs rumur when it is missing, generates and compiles each verifier, runs every
 configuration below and fails on an error, a crash or a run past five minutes.
 ``make -C model counterexamples`` clears one rule at a time and passes only if each verifier then
-reports its counterexample. It also runs ``cex_single_reservation``, which changes no rule and
-reports the open finding below. A counterexample target also fails when its verifier reports an
-error other than the assertion or deadlock that the target expects, so that a range error cannot
-stand in for the finding. Neither target is part of CI.
+reports its counterexample. It also runs ``cex_single_reservation``, which switches the message
+model back to one reservation per pool and reports finding P3 of the design review (see "Finding
+P3"). A counterexample target also fails when its verifier reports an error other than the
+assertion or deadlock that the target expects, so that a range error cannot stand in for the
+finding. Neither target is part of CI.
 
 What the models check
 =====================
@@ -36,8 +37,8 @@ The message model also checks:
 - Memory order: no AR for a line is issued while a write-back entry holds it.
 - Starvation: a request that waits for a resource or a line loses its replay to a younger request
   at most twice (``LOSS_MAX``). A lost replay is one that ends asleep again after a younger request
-  took what it waited for. With the single reservation per pool this fails at two read and two
-  write entries on three lines (see "Open finding").
+  took what it waited for. A younger request that takes a member of a pool counts against every
+  older request waiting for that pool, including one that holds its own reservation.
 
 The pipeline model also checks that the row each decision is made from is the row after every
 earlier commit, and that an operation that changes tag state finds its tracker and write-back
@@ -67,11 +68,14 @@ The ingress side follows the interface specification (sections "Reservation and 
 - A sleeper wakes on its event. A tracker close wakes every sleeper for a full set, a full tracker
   pool or a busy line, and a freed write-back entry wakes every sleeper for a full write-back pool
   or a busy line, whatever the line.
-- Each pool has one reservation. It names the oldest uncommitted entry that has been returned for
-  want of that pool, and it stays with that entry until the entry commits, whatever its later
-  returns. While it is held, any other request needs two free members of the pool. The model
-  raises it in the same step as the return, without the one-cycle delay of the register in
-  ``awl_ingress``.
+- Every request returned for want of a pool holds a reservation of that pool from that return
+  until it commits, whatever its later returns. A holder takes a member only when more are free
+  than there are older holders of the pool, and a request without a reservation only when more
+  are free than there are holders. The model counts the holders in the step of the commit, without
+  the registered counts of ``awl_ingress`` and ``awl_tagpipe``, which can only delay a take.
+- The return that first gives a request a reservation leaves it woken, so it replays without an
+  event. A holder that commits without taking a member of its pool wakes the sleepers of that pool
+  as a tracker close or a freed write-back entry would.
 - A request is not issued while an older request of its class to its line is uncommitted, or
   while an older request of any class that was returned for its line still waits, asleep or woken
   and not yet replayed.
@@ -109,48 +113,51 @@ trackers and two write-back entries.
      - 3, 2
      - 2, 1
      - merges, forwards after B
-     - 147,456
-     - 880,259
-     - 26 s
+     - 168,868
+     - 1,032,089
+     - 42 s
    * - ``awl_msgs_writes``
      - 3, 2
      - 1, 2
      - same-class write order
-     - 236,565
-     - 1,333,870
-     - 48 s
+     - 259,907
+     - 1,487,470
+     - 84 s
    * - ``awl_msgs_errors``
      - 2, 1
      - 2, 1
      - RRESP errors, cleans, more trackers than ways
      - 50,674
      - 212,992
-     - 6 s
+     - 5 s
    * - ``awl_msgs_four``
      - 2, 1
      - 2, 2
      - two requests of each class together
      - 136,159
      - 578,665
-     - 22 s
+     - 24 s
    * - ``awl_msgs_errors_hold``
      - 2, 1
      - 2, 1
      - as ``awl_msgs_errors``, set rule as built
      - 52,159
      - 220,256
-     - 6 s
+     - 5 s
    * - ``awl_msgs_four_hold``
      - 2, 1
      - 2, 2
      - as ``awl_msgs_four``, set rule as built
      - 137,867
      - 583,760
-     - 20 s
+     - 21 s
 
-Run times are for two verifier threads on a shared machine with a load average near 28 on eight
-cores, including the liveness pass. The configurations with two read entries have more states than
-before reads that find a drained entry were returned (see "Decisions made for the models").
+Run times are for two verifier threads on a shared machine with a load average near 20 on eight
+cores, including the liveness pass. Only the two configurations on three lines ever return a
+request for want of a pool. On two lines both members of a pool can be in use only on both lines,
+and every further request then finds its line busy, so the four configurations on two lines have
+the same states as with one reservation per pool. The reservations add about 15% to
+``awl_msgs`` and 10% to ``awl_msgs_writes``.
 
 It leaves out:
 
@@ -163,9 +170,8 @@ It leaves out:
 - the merge limit of four, which is two here. With two read entries no tracker fills up, so a read
   that sleeps on a full tracker is covered only through the path it shares with a write that
   sleeps on the line;
-- two read and two write entries on three lines. That size finds the overtaking case below within
-  four minutes, but its full run, which would be needed to check the other properties there, does
-  not finish within five minutes.
+- two read and two write entries on three lines, which does not finish within five minutes (see
+  "Finding P3"). At the sizes that run in full, one of the two classes has a single entry.
 
 Pipeline model
 ==============
@@ -246,7 +252,7 @@ It leaves out:
 - data values. The ghost row check stands for them, since the message model covers the data
   movement of each decision;
 - RRPV beyond one bit. A hit sets the bit and a victim pick clears the others;
-- the single reservation of each pool and every issue rule except the same-line interlock. P3
+- the reservations of the pools and every issue rule except the same-line interlock. P3
   counts the free trackers and write-back entries only, and the issue choice is free. This covers
   every arbitration order, but not the blocking that the reservation and the issue rules add,
   which the message model checks.
@@ -259,9 +265,13 @@ Decisions made for the models
   entry. The message model checks the second rule as an assertion.
 - New entries of a class issue in acceptance order, and woken entries go first, oldest first.
   Arbitration across classes is free, so the weighted round robin is not relied on.
-- Each pool has a single reservation, as in ``awl_ingress``. The form checked before, with a
-  freed tracker or write-back entry reserved for the oldest waiter that held none, so that several
-  reservations could be held at once, is no longer in the model.
+- Every request returned for want of a pool holds its own reservation, as in ``awl_ingress``.
+  The single reservation per pool that the model had before is kept behind the switch
+  ``SINGLE_RESERVATION``, which only ``cex_single_reservation`` sets.
+- A holder that waits for a pool is not exempt from the starvation check. With one reservation
+  per pool the holder was exempt, because the one member kept for it could not be taken. Under the
+  rule as built every waiter for a pool is a holder, so the exemption would have left no pool
+  waiter checked.
 - "Misses" in the set rule is read as the lookup outcome: no valid way of the line without an open
   tracker. Merges, forwards, write-arounds and writes to a busy line count as misses. Ingress
   cannot know this outcome at issue and holds every request that may allocate (a read or a
@@ -309,8 +319,8 @@ Each rule is a constant ``FIX_...`` in its model. Clearing it reproduces the cou
    * - ``cex_reserve``
      - A read miss with a dirty victim sleeps for a write-back entry. Each freed entry is taken
        by a younger write-around of the write class before the read replays.
-     - While a pool is reserved, its last free member is kept for the oldest request returned for
-       want of it.
+     - Every request returned for want of a pool holds a reservation of it until it commits, and
+       free members are kept for the holders in age order.
    * - ``cex_line_order``
      - A write sleeps on the tracker of a no-allocate read miss. When it closes, a younger
        no-allocate read of the line opens a new tracker before the write replays, again and
@@ -346,53 +356,47 @@ With a window of P4 and one earlier cycle it passed the two-entry model (402,870
 bounded run of three entries to 20 rules (3,729,115 states). We kept the read merge, which is the
 rule of the tag pipeline notes (section "Tag banks").
 
-Open finding
-============
+Finding P3: one reservation per pool
+====================================
 
-``cex_single_reservation`` runs the message model with two read and two write entries, three lines
-and one way, and the rules as specified. It finds a request that loses its replay three times
-(2,877,525 states, 271 s, in the version of the model in which a read after B took a tracker).
-With reads after B returned, the search reaches the same assertion after 3,311,420 states and
-14,789,215 rules, in 487 s with three verifier threads under a load average near 30. That is past
-the five-minute limit, so the target fails on its time-out at the default two threads on this
-machine. Two cuts did not bring it under the limit: a merge limit of one (with the forward count
-widened to the read entries) explored 3.25 million states in 355 s without an error, and a loss
-bound of one explored 2.45 million states in 305 s without an error. The new trace has 42 rules,
-and it has not been mapped back to the slice ports. The case found before, as seen at the slice
-ports:
+``cex_single_reservation`` sets ``SINGLE_RESERVATION``, which gives each pool one reservation for
+the oldest request returned for want of it, kept until that request commits. While it is held, any
+other request needs two free members. At two read and two write entries on three lines and one way
+the model then finds a request that loses its replay without bound. With the rule as built, the
+same trace cannot occur, because the read in step 4 below holds its own reservation and the
+younger partial writes need more free entries than there are holders.
 
-#. Both write-back entries are busy (a write-through and a write-around). A full-line write W to
-   line B, whose partition does not allocate, is returned with ``RET_WB_FULL`` and takes the
-   write-back reservation.
-#. A no-allocate read of line B misses and opens a tracker, and its AXI R is held back.
-#. An entry frees. W replays, finds the tracker of B and sleeps with ``RET_LINE_BUSY``. It keeps
-   the reservation until it commits.
-#. A read R of line A misses, and its victim (line C, written by a full-line write) is dirty, so
-   it needs a write-back entry. One is free but reserved, so R is returned with ``RET_WB_FULL``.
-#. Whenever both entries are free, a younger partial write to line A takes one as a write-around
-   before R replays, and R is returned again.
+The full search at that size does not reach the error within five minutes, so the target is cut
+down in two ways, and it alone runs three verifier threads:
 
-R should commit after a bounded number of returns. It is returned for as long as the read of B waits for R data, however many younger write-arounds pass
-it. A reservation whose holder sleeps for another reason helps no other waiter, and the second
-waiter of a pool has no bound of its own. The same search with the reservation moved to the
-oldest request whose last return was for that pool also failed (a younger holder is picked after
-an older waiter, which then loses its replays), so that variant was dropped.
+- Data ages are dropped (``TRACK_DATA``). Every copy then stays newest, and the data checks pass
+  trivially. Alone this cut left the search as large as before. It found the error after
+  3,345,656 states and 15,072,375 rules in 293 s under a load average between 20 and 28.
+- The loss bound is one (``LOSS_MAX``), so the second lost replay fails. With both cuts the error
+  is found after 2,638,039 states and 11,680,477 rules in 249 s under a load average between 27
+  and 30. This is the target as it stands, and it keeps little margin on a loaded machine.
 
-The directed test for this case runs on the small build (four ways, four write-back entries):
+The trace has 27 rules. As seen at the slice ports:
 
-- Partition 1 is set to no-allocate, and ``ARB_WEIGHT`` gives the WB class the larger weight.
-- Four full-line writes fill one set with dirty lines. Four partial writes to uncached lines take
-  every write-back entry, and the AXI memory holds their B.
-- W (full-line, partition 1) to line B is sent, then a read of B in partition 1, whose R the
-  memory holds for 2,000 cycles. One B is then released.
-- R reads a fifth line of the dirty set. From then on the core sends a partial write to that line
-  whenever it has seen a completion, and the memory returns B after 20 cycles.
+#. A partial write to line A misses and becomes a write-around, and a full-line write to line C
+   in a no-allocate partition becomes a write-through, so both write-back entries are busy.
+#. A full-line write W to line B, also no-allocate, is returned with ``RET_WB_FULL`` and takes
+   the reservation.
+#. A full-line write to C in an allocating partition takes the only way once the write-through
+   has had its B, so C is dirty. One entry is then free.
+#. A read R of line A misses, and its victim C is dirty, so it needs a write-back entry. The free
+   one is reserved, so R is returned with ``RET_WB_FULL``. A no-allocate read of B opens a tracker,
+   and its AXI R is held back.
+#. The second entry frees. W replays, finds the tracker of B and sleeps with ``RET_LINE_BUSY``,
+   keeping the reservation.
+#. With both entries free, a younger partial write to A takes one as a write-around before R
+   replays, and R is returned again. This repeats after every B.
 
-The test passes when R is answered before the fill of B returns. With the rule as specified it is
-answered only after that fill, once W has committed.
+R is returned for as long as the read of B waits for its data. The directed test of the same name
+runs this case on the small build (four ways, four write-back entries). It passes when R is
+answered before the fill of B returns.
 
-We propose to go back to one reservation per waiting request: a freed tracker or write-back entry
-is reserved for the oldest request returned for that pool that holds none, and a request without
-a reservation takes one only while more are free than are reserved. That form passed the
-three-entry configurations. It was not run at this size, because the full run does not finish
-within five minutes.
+With the rule as built, the same size without the cuts and without the liveness pass explored
+more than 3.27 million states in 280 s with three threads and found no error before the five-minute
+limit stopped it, with tens of thousands of states still queued. It is therefore not checked at
+that size, and ``make model`` does not run it.
