@@ -115,14 +115,14 @@ trackers and two write-back entries.
      - merges, forwards after B
      - 168,868
      - 1,032,089
-     - 42 s
+     - 28 s
    * - ``awl_msgs_writes``
      - 3, 2
      - 1, 2
      - same-class write order
      - 259,907
      - 1,487,470
-     - 84 s
+     - 46 s
    * - ``awl_msgs_errors``
      - 2, 1
      - 2, 1
@@ -136,24 +136,24 @@ trackers and two write-back entries.
      - two requests of each class together
      - 136,159
      - 578,665
-     - 24 s
+     - 19 s
    * - ``awl_msgs_errors_hold``
      - 2, 1
      - 2, 1
      - as ``awl_msgs_errors``, set rule as built
      - 52,159
      - 220,256
-     - 5 s
+     - 4 s
    * - ``awl_msgs_four_hold``
      - 2, 1
      - 2, 2
      - as ``awl_msgs_four``, set rule as built
      - 137,867
      - 583,760
-     - 21 s
+     - 18 s
 
-Run times are for two verifier threads on a shared machine with a load average near 20 on eight
-cores, including the liveness pass. Only the two configurations on three lines ever return a
+Run times are for two verifier threads on a shared machine with a load average between 13 and 23
+on eight cores, including the liveness pass. Only the two configurations on three lines ever return a
 request for want of a pool. On two lines both members of a pool can be in use only on both lines,
 and every further request then finds its line busy, so the four configurations on two lines have
 the same states as with one reservation per pool. The reservations add about 15% to
@@ -217,32 +217,33 @@ entries are not, because the victim pick and the allocation take the lowest free
      - full
      - 327,824
      - 2,050,105
-     - 56 s
+     - 42 s
    * - ``awl_pipe_noalloc``
      - 2
      - no-allocate reads, so trackers can run out while ways are free
      - full
      - 734,428
      - 4,862,832
-     - 137 s
+     - 108 s
    * - ``awl_pipe_three``
      - 3
      - three operations in flight
      - 21 rules
-     - 1,775,842
-     - 12,292,187
-     - 266 s
+     - 1,937,948
+     - 14,183,759
+     - 156 s
 
 All have three lines, two ways, two trackers and two write-back entries. ``awl_pipe_three`` is a
 bounded run without the liveness check, because the full run did not finish in five minutes (it
 had reached 2.4 million states with 214,000 still queued). Its depth of 21 rules (accepts and
 cycles) holds the pipeline counterexamples found, the longest of which has 17.
 
-The pipeline model did not change with the message model, yet the bounded count of
-``awl_pipe_three`` differs from the 1,767,621 states recorded before. We take the difference to
-come from the two threads, since one of them can reach a state first on a longer path, which the
-bound then cuts. The same bounded run with one thread explored 1,937,953 states in 688 s without
-an error. The two-thread run took 266 s here, close to the limit.
+The bounded count of ``awl_pipe_three`` changes from run to run of the same model (1,767,621,
+1,775,842 and 1,937,948 states with two threads). We take the difference to come from the
+threads, since one of them can reach a state first on a longer path, which the bound then cuts.
+The same bounded run with one thread explored 1,937,953 states in 688 s without an error. Two
+threads took 156 s in the last run, under a load average near 14, and 266 s in an earlier one
+under a heavier load, close to the limit.
 
 It leaves out:
 

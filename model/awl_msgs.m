@@ -253,7 +253,8 @@ begin
   return r.on & r.e = e;
 end;
 
--- Entry f holds a reservation of the pool that r names.
+-- Entry f has been returned for want of the pool that r names, so it holds
+-- its own reservation of that pool.
 function Wants(f: EntryT; r: Reason): boolean;
 begin
   if !Uncommitted(f) then
