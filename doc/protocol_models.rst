@@ -375,7 +375,12 @@ down in two ways, and it alone runs three verifier threads:
   3,345,656 states and 15,072,375 rules in 293 s under a load average between 20 and 28.
 - The loss bound is one (``LOSS_MAX``), so the second lost replay fails. With both cuts the error
   is found after 2,638,039 states and 11,680,477 rules in 249 s under a load average between 27
-  and 30. This is the target as it stands, and it keeps little margin on a loaded machine.
+  and 30. This is the target as it stands.
+
+The margin is not enough on a shared machine. In the ``make -C model counterexamples`` run that
+followed, under a load average between 19 and 24, the same verifier had explored 2.05 million
+states when the five-minute limit stopped it, so the target failed on its time-out. Every other
+counterexample target passed in that run.
 
 The trace has 27 rules. As seen at the slice ports:
 
