@@ -25,7 +25,7 @@ it, and issues at most one operation per cycle into P0. It is built from these m
    * - ``awl_ingress_issue``
      - issue register, shadow of the operations in P1 to P4, data bank room
    * - ``awl_ingress_resv``
-     - reserved counts of the tracker and write-back pools, and the rank of the issued entry
+     - reserved counts of the tracker and write-back pools, and the rank of the operation in P3
    * - ``awl_ingress_answer``
      - error response and completion registers, misroute log
    * - ``awl_ingress_credit``
@@ -230,10 +230,13 @@ holds one. ``awl_ingress_resv`` keeps the number of holders of each pool in a re
 counts up on a return that sets a bit and down on a commit that clears one. It drives the two
 counts on ``o_resv_trk_count`` and ``o_resv_wb_count``.
 
-With each issue it sends ``o_issue_resv``: the two bits of the issued entry and, for each pool, the
-number of holders that are older than it in the age matrix. The rank is counted from the issue
-register in the issue cycle, one AND and one population count over all entries, so it costs the
-pick nothing.
+With each issue it sends ``o_issue_resv``, the two bits of the issued entry. The rank of an
+operation, the number of holders older than it in the age matrix, is counted in its P2 cycle from
+the entry number that ``awl_ingress_issue`` keeps for each of P1 to P4, and sent registered on
+``o_p3_rank`` in its P3 cycle. The operations then in P3 and P4 are left out of the count, because
+their takes reach the tag pipeline by other ways, and the commit of the P2 cycle adds one late bit
+after the population count. The tag pipeline notes (section "Reservation") give the rule. An
+assertion checks the registered rank against a count over the holders of the P3 cycle.
 
 Two wake rules come with the reservations:
 
@@ -394,10 +397,27 @@ for came back in cycle 2150. The cover points were not read from these runs.
 ``perf_stream_miss`` fell from 0.485 lines per cycle on the RTL before this change to 0.419 (seed
 1, same build options), which still meets the target of 0.40 but with little margin.
 ``perf_read_hits`` gave 0.500 and ``perf_isolation`` a hit rate of 1.0003 against 1.0000 alone.
-We expect the loss to come from holders that are refused although a member is free. The rank of a
-holder is counted at issue, so an older holder that commits in P4 or P5 is still in it, and its
-take is counted a second time in P3. Counting the rank in the cycle before P3, without the entries
-then in P3 and P4, would remove both. This has not been tried.
+The rank of a holder was then counted at issue, so an older holder that committed before the
+holder reached P3 was still in it, and its take was counted a second time in P3. We changed the
+rank to the count in P2 that section "Reservations" describes and ran ``perf_stream_miss`` (seed 1,
+full size) with a testbench-only counter of holder checks in P3 that found a free member. Of 11,496
+such checks, the rank counted at issue would have refused 7,957 and the rank counted in P2 refused
+1,758. The test then gave 0.444 lines per cycle, so about 40% of the loss was recovered and the
+rest remains. We believe the rest is the time that a free member stays kept for an older holder
+that sleeps until the next free event and then replays, but this has not been measured.
+``perf_read_hits`` gave 0.500 and ``perf_isolation`` 1.0003 against 1.0000 alone on the same
+build.
+
+With the rank counted in P2 we ran, with ``dv/run_tests.sh`` and without coverage, and all passed:
+
+- at the small size, ``cex_reserve``, ``cex_reserve_counts_p4``, ``cex_single_reservation``,
+  ``cex_wake_from_issue``, ``p1_line_sleeper``, ``review_part_full_wb_full``,
+  ``corner_last_resource``, ``random_traffic`` (seeds 1 to 4) and the tag pipeline unit testbench
+  in its four configurations;
+- at full size, ``perf_stream_miss``, ``perf_read_hits``, ``perf_isolation``,
+  ``corner_set_all_held`` and ``smoke_paths``, from one build that also held the counter above.
+
+The other tests of the list were not run after this change.
 
 Write data in RAM
 =================

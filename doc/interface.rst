@@ -699,11 +699,17 @@ its holders in age order:
 - a holder takes a member only when more are free than there are older holders of that pool;
 - a request that holds no reservation takes one only when more are free than there are holders.
 
-The number of holders can exceed the number of free members. Ingress sends the count of holders of
-each pool (``o_resv_trk_count``, ``o_resv_wb_count``), and with every issue whether the operation
-holds each reservation and how many older holders there are (``o_issue_resv``, ``resv_hold_t``).
-The tag pipeline applies the rule in P3 with these counts, as described in the tag pipeline notes
-(section "Reservation"), so a member may be refused for one cycle after it was freed.
+The number of holders can exceed the number of free members. Holders are counted as they stand in
+the P3 cycle of the operation that is checked. An older holder whose commit took its member before
+that cycle is no longer one, and the operation in P4 counts once, by its take when it takes a
+member and as an older holder when it is one and does not. Ingress sends the count of holders of
+each pool (``o_resv_trk_count``, ``o_resv_wb_count``), with every issue whether the operation holds
+each reservation (``o_issue_resv``, ``resv_hold_t``), and in the P3 cycle of every operation its
+rank (``o_p3_rank``, ``resv_rank_t``). The rank holds, for each pool, the number of older holders
+other than the operation in P4 (``trk``, ``wb``) and whether the operation in P4 is an older holder
+(``trk_p4``, ``wb_p4``). The tag pipeline applies the rule in P3 with these counts, as described in
+the tag pipeline notes (section "Reservation"), so a member may be refused for one cycle after it
+was freed, or after a holder in P4 committed without taking one.
 
 A return that gives a request its reservation wakes it at once, because the pool it was refused
 may still have free members. A holder that commits without taking a member of its pool wakes the

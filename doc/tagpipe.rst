@@ -145,16 +145,23 @@ count:
 
 - ``avail`` is the number of free members in the cycle before P3, less one when the operation
   then in P4 took a member;
-- ``need`` is the number of older holders (``i_issue_resv.trk_rank``) when the operation holds a
-  reservation of the pool, and ``i_resv_trk_count`` of the P3 cycle otherwise, plus one when the
-  operation in P4 takes a member;
+- ``need`` is ``i_p3_rank.trk`` when the operation holds a reservation of the pool, and
+  ``i_resv_trk_count`` of the P3 cycle otherwise, plus one when the operation in P4 takes a member
+  or, for a holder, when ``i_p3_rank.trk_p4`` is set;
 - the member may be taken when one is free after the P4 take and ``avail > need``.
 
-The write-back pool is checked the same way. A holder in P4 that takes its member is counted both
-in ``need`` and as a take for that one cycle, and a member freed in the cycle before P3 is not
-counted. Both only delay the operation. The reservation bits and ranks travel with the operation
-from P0 to P3. They cannot change meanwhile, because a reservation is taken and dropped only by a
-commit of its own entry.
+The write-back pool is checked the same way. The reservation bits travel with the operation from P0
+to P3. They cannot change meanwhile, because a reservation is taken and dropped only by a commit of
+its own entry.
+
+``awl_ingress_resv`` counts the rank in P2 and registers it, so P3 compares two registered counts
+and adds one bit. In P2 it counts the older holders other than the operations then in P3 and P4,
+which it knows from the entry numbers of the issue shadow. It adds one when the commit of that
+cycle returns an older entry that keeps or gets a reservation of the pool, and it flags the
+operation then in P3 when that is an older holder. A holder whose take is already in ``avail`` is
+therefore never in the rank. Two cases still delay an operation by a cycle: a member freed in the
+cycle before P3, and an older holder in P4 that commits without taking a member. The second is
+followed by the wake of the sleepers of that pool.
 
 Bank slots are counted per data bank from ``i_bank_q_free`` less the commands of the P4 commit to the
 same bank. These commands take a slot each: ``bank_rd_wb``, ``bank_rd_rsp``, ``bank_wr_full``,
@@ -215,8 +222,8 @@ queues that drain at random, a constant partition table and constant partition f
 emulation follows the issue rules of ``awl_ingress``, prefers banks that are not busy among 16
 waiting entries, never issues to a stalled bank, and keeps the reservations as ``awl_ingress``
 does: every operation returned for want of a tracker or write-back entry holds one until it
-commits, and each issue carries its holder bits and ranks, with the holder counts one cycle after
-each change.
+commits, each issue carries its holder bits, and each operation in P3 gets its rank from the holders
+of that cycle, with the holder counts one cycle after each change.
 
 A reference model of the tag array, written from the specification, computes the expected commit
 record of every operation from the rows of all earlier commits and the inputs that the operation

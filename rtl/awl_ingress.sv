@@ -87,6 +87,7 @@ module awl_ingress
     output logic       [RESV_CNT_W-1:0] o_resv_trk_count,
     output logic       [RESV_CNT_W-1:0] o_resv_wb_count,
     output resv_hold_t                  o_issue_resv,
+    output resv_rank_t                  o_p3_rank,
     input  logic                        i_evt_trk_close,
     input  logic                        i_evt_wb_free,
 
@@ -188,37 +189,39 @@ module awl_ingress
   end
 
   // ISSUE REGISTER
-  logic                                  issue_pending;  // in the issue register, maybe cancelled
-  logic     [   ENTRY_W-1:0]             issue_idx;
-  logic                                  issue_mt;
-  logic                                  issue_cancel;
-  logic     [    SHADOW-1:0]             core_shadow;
-  logic     [    SHADOW-1:0]             stash_shadow;
-  logic     [    SHADOW-1:0]             in_shadow;
-  logic     [DATA_BANKS-1:0]             bank_room;
+  logic                                    issue_pending;  // in the issue register, maybe cancelled
+  logic     [    ENTRY_W-1:0]              issue_idx;
+  logic     [PIPE_STAGES-1:0]              stage_valid;
+  logic     [PIPE_STAGES-1:0][ENTRY_W-1:0] stage_idx;
+  logic                                    issue_mt;
+  logic                                    issue_cancel;
+  logic     [     SHADOW-1:0]              core_shadow;
+  logic     [     SHADOW-1:0]              stash_shadow;
+  logic     [     SHADOW-1:0]              in_shadow;
+  logic     [ DATA_BANKS-1:0]              bank_room;
 
   // PORTS
-  logic                                  core_err;
-  logic                                  core_misroute;
-  logic     [    LINE_W-1:0]             core_line;
-  logic                                  core_pred_valid;
-  logic     [   ENTRY_W-1:0]             core_pred;
-  logic     [    SLOT_W-1:0]             core_slot;
-  logic                                  core_push;
-  pipe_op_t                              core_op;
-  logic                                  stash_legal;
-  logic                                  stash_err;
-  logic                                  stash_misroute;
-  logic     [    LINE_W-1:0]             stash_line;
-  logic                                  stash_pred_valid;
-  logic     [   ENTRY_W-1:0]             stash_pred;
-  logic     [    SLOT_W-1:0]             stash_slot;
-  logic                                  stash_push;
-  pipe_op_t                              stash_op;
-  logic                                  in_pred_valid;
-  logic     [   ENTRY_W-1:0]             in_pred;
-  logic     [  REQUESTS-1:0]             port_same;
-  logic     [  IN_DEPTH-1:0][LINE_W-1:0] in_entry_line;
+  logic                                    core_err;
+  logic                                    core_misroute;
+  logic     [     LINE_W-1:0]              core_line;
+  logic                                    core_pred_valid;
+  logic     [    ENTRY_W-1:0]              core_pred;
+  logic     [     SLOT_W-1:0]              core_slot;
+  logic                                    core_push;
+  pipe_op_t                                core_op;
+  logic                                    stash_legal;
+  logic                                    stash_err;
+  logic                                    stash_misroute;
+  logic     [     LINE_W-1:0]              stash_line;
+  logic                                    stash_pred_valid;
+  logic     [    ENTRY_W-1:0]              stash_pred;
+  logic     [     SLOT_W-1:0]              stash_slot;
+  logic                                    stash_push;
+  pipe_op_t                                stash_op;
+  logic                                    in_pred_valid;
+  logic     [    ENTRY_W-1:0]              in_pred;
+  logic     [   REQUESTS-1:0]              port_same;
+  logic     [   IN_DEPTH-1:0][ LINE_W-1:0] in_entry_line;
 
   for (genvar i = 0; i < IN_DEPTH; i++) begin : g_in_line
     assign in_entry_line[i] = entry_op[BASE_IN+i].line;
@@ -487,6 +490,8 @@ module awl_ingress
       .o_pending_idx   (issue_idx),
       .o_pending_mt    (issue_mt),
       .o_cancel        (issue_cancel),
+      .o_stage_valid   (stage_valid),
+      .o_stage_idx     (stage_idx),
       .i_core_line     (core_line),
       .i_stash_line    (stash_line),
       .i_in_line       (i_in_op.line),
@@ -581,9 +586,12 @@ module awl_ingress
       .i_commit_trk_take(i_commit.trk_alloc),
       .i_commit_wb_take (i_commit.wb_alloc),
       .i_issue_idx      (issue_idx),
+      .i_stage_valid    (stage_valid),
+      .i_stage_idx      (stage_idx),
       .o_resv_trk_count (o_resv_trk_count),
       .o_resv_wb_count  (o_resv_wb_count),
       .o_issue_resv     (o_issue_resv),
+      .o_p3_rank        (o_p3_rank),
       .o_trk_unheld     (trk_unheld),
       .o_wb_unheld      (wb_unheld)
   );

@@ -16,14 +16,16 @@ module awl_ingress_issue
     input logic                   i_hold,
 
     // ISSUE
-    input  logic     [      TAG_BANKS-1:0]                   i_tag_bank_stall,
-    input  logic     [     DATA_BANKS-1:0][BANK_Q_CNT_W-1:0] i_bank_q_free,
-    output logic                                             o_issue_valid,
-    output pipe_op_t                                         o_issue_op,
-    output logic                                             o_pending,
-    output logic     [$clog2(ENTRIES)-1:0]                   o_pending_idx,
-    output logic                                             o_pending_mt,
-    output logic                                             o_cancel,
+    input  logic     [      TAG_BANKS-1:0]                      i_tag_bank_stall,
+    input  logic     [     DATA_BANKS-1:0][   BANK_Q_CNT_W-1:0] i_bank_q_free,
+    output logic                                                o_issue_valid,
+    output pipe_op_t                                            o_issue_op,
+    output logic                                                o_pending,
+    output logic     [$clog2(ENTRIES)-1:0]                      o_pending_idx,
+    output logic                                                o_pending_mt,
+    output logic                                                o_cancel,
+    output logic     [    PIPE_STAGES-1:0]                      o_stage_valid,
+    output logic     [    PIPE_STAGES-1:0][$clog2(ENTRIES)-1:0] o_stage_idx,
 
     // SHADOW AND ROOM
     input  logic [    LINE_W-1:0] i_core_line,
@@ -37,7 +39,7 @@ module awl_ingress_issue
 
   localparam int SET_W = $clog2(SETS);
   localparam int ENTRY_W = $clog2(ENTRIES);
-  localparam int STAGES = 4;  // P1 to P4
+  localparam int STAGES = PIPE_STAGES;
   localparam int ROOM_W = BANK_Q_CNT_W + 1;
 
   // ISSUE REGISTER
@@ -82,9 +84,10 @@ module awl_ingress_issue
   assign o_pending_mt = issue_mt;
 
   // PIPELINE SHADOW
-  logic [STAGES-1:0]             stage_valid_r;
-  logic [STAGES-1:0]             stage_mt_r;
-  logic [STAGES-1:0][LINE_W-1:0] stage_line_r;
+  logic [STAGES-1:0]              stage_valid_r;
+  logic [STAGES-1:0]              stage_mt_r;
+  logic [STAGES-1:0][ LINE_W-1:0] stage_line_r;
+  logic [STAGES-1:0][ENTRY_W-1:0] stage_idx_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -98,7 +101,11 @@ module awl_ingress_issue
 
   always_ff @(posedge i_clk) begin
     stage_line_r <= {stage_line_r[STAGES-2:0], issue_op_r.line};
+    stage_idx_r  <= {stage_idx_r[STAGES-2:0], issue_idx_r};
   end
+
+  assign o_stage_valid = stage_valid_r;
+  assign o_stage_idx   = stage_idx_r;
 
   function automatic logic [SHADOW-1:0] shadow_of(input logic [LINE_W-1:0] line);
     logic [SHADOW-1:0] hit;

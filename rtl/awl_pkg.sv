@@ -50,6 +50,7 @@ package awl_pkg;
   localparam int HINT_DEPTH = 32;
   localparam int MT_DEPTH = 4;  // maintenance header entries
   localparam int IN_DEPTH = 4;  // internal header entries
+  localparam int PIPE_STAGES = 4;  // tag pipeline P1 to P4, behind the issue register
   localparam int WEIGHT_W = 4;
   localparam int RESV_CNT_W = SLOT_W + 3;  // reservations of one pool, at most every header entry
 
@@ -127,15 +128,22 @@ package awl_pkg;
     WB_AROUND  = 2'd3   // partial line with byte enables from an ingress slot
   } wb_kind_e;
 
-  // PARTITION TABLE ENTRY
-  // Reservations of an issued operation: held or not, and the number of older holders
+  // RESERVATIONS
+  // Reservations held by an issued operation
   typedef struct packed {
-    logic                  trk;
-    logic                  wb;
-    logic [RESV_CNT_W-1:0] trk_rank;
-    logic [RESV_CNT_W-1:0] wb_rank;
+    logic trk;
+    logic wb;
   } resv_hold_t;
 
+  // Older holders of the operation in P3, less the operation in P4, which is flagged apart
+  typedef struct packed {
+    logic [RESV_CNT_W-1:0] trk;
+    logic [RESV_CNT_W-1:0] wb;
+    logic                  trk_p4;
+    logic                  wb_p4;
+  } resv_rank_t;
+
+  // PARTITION TABLE ENTRY
   typedef struct packed {
     logic [MAX_WAYS-1:0] way_mask;
     logic [OCC_W-1:0]    min_lines;

@@ -17,12 +17,11 @@ module awl_tagpipe_resv
     input logic [$clog2(WB_ENTRIES)-1:0] i_p4_wb,
 
     // RESERVATIONS
-    input logic [RESV_CNT_W-1:0] i_resv_trk_count,
-    input logic [RESV_CNT_W-1:0] i_resv_wb_count,
-    input logic                  i_hold_trk,
-    input logic                  i_hold_wb,
-    input logic [RESV_CNT_W-1:0] i_trk_rank,
-    input logic [RESV_CNT_W-1:0] i_wb_rank,
+    input logic       [RESV_CNT_W-1:0] i_resv_trk_count,
+    input logic       [RESV_CNT_W-1:0] i_resv_wb_count,
+    input logic                        i_hold_trk,
+    input logic                        i_hold_wb,
+    input resv_rank_t                  i_rank,
 
     // CHOICE
     output logic                          o_trk_ok,
@@ -105,14 +104,19 @@ module awl_tagpipe_resv
 
   // RESERVATION CHECK
   // A holder needs more free members than there are older holders, any other operation more than
-  // there are holders. The P4 take counts against both, also when it uses its own reservation.
+  // there are holders. The P4 operation counts once against both, by its take or, for a holder,
+  // by an older holder that is still waiting.
+  logic               trk_p4_count;
+  logic               wb_p4_count;
   logic [AVAIL_W-1:0] trk_need;
   logic [AVAIL_W-1:0] wb_need;
 
-  assign trk_need = AVAIL_W'(i_hold_trk ? i_trk_rank : i_resv_trk_count) + AVAIL_W'(i_p4_trk_take);
-  assign wb_need  = AVAIL_W'(i_hold_wb ? i_wb_rank : i_resv_wb_count) + AVAIL_W'(i_p4_wb_take);
+  assign trk_p4_count = i_p4_trk_take || (i_hold_trk && i_rank.trk_p4);
+  assign wb_p4_count = i_p4_wb_take || (i_hold_wb && i_rank.wb_p4);
+  assign trk_need = AVAIL_W'(i_hold_trk ? i_rank.trk : i_resv_trk_count) + AVAIL_W'(trk_p4_count);
+  assign wb_need = AVAIL_W'(i_hold_wb ? i_rank.wb : i_resv_wb_count) + AVAIL_W'(wb_p4_count);
 
   assign o_trk_ok = trk_any && (trk_avail_r > trk_need);
-  assign o_wb_ok  = wb_any && (wb_avail_r > wb_need);
+  assign o_wb_ok = wb_any && (wb_avail_r > wb_need);
 
 endmodule

@@ -151,6 +151,7 @@ module awl_top
   logic        [RESV_CNT_W-1:0]                   resv_trk_count;
   logic        [RESV_CNT_W-1:0]                   resv_wb_count;
   resv_hold_t                                     issue_resv;
+  resv_rank_t                                     p3_rank;
 
   // PARTITIONS AND STASH
   logic        [     PID_W-1:0]                   part_pid;
@@ -335,6 +336,7 @@ module awl_top
       .o_resv_trk_count   (resv_trk_count),
       .o_resv_wb_count    (resv_wb_count),
       .o_issue_resv       (issue_resv),
+      .o_p3_rank          (p3_rank),
       .i_evt_trk_close    (evt_trk_close),
       .i_evt_wb_free      (evt_wb_free),
       .i_slot_rd_cls      (slot_rd_cls),
@@ -365,6 +367,7 @@ module awl_top
       .i_issue_valid     (issue_valid),
       .i_issue_op        (issue_op),
       .i_issue_resv      (issue_resv),
+      .i_p3_rank         (p3_rank),
       .o_tag_bank_busy   (tag_bank_busy),
       .o_tag_bank_stall  (tag_bank_stall),
       .o_part_pid        (part_pid),

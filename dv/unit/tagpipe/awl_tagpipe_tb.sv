@@ -45,6 +45,7 @@ module awl_tagpipe_tb
   logic        [  TRACKERS-1:0]                   i_trk_sealed;
   logic        [WB_ENTRIES-1:0]                   i_wb_free;
   resv_hold_t                                     i_issue_resv;
+  resv_rank_t                                     i_p3_rank;
   logic        [RESV_CNT_W-1:0]                   i_resv_trk_count;
   logic        [RESV_CNT_W-1:0]                   i_resv_wb_count;
   logic        [DATA_BANKS-1:0][BANK_Q_CNT_W-1:0] i_bank_q_free;
@@ -71,6 +72,7 @@ module awl_tagpipe_tb
       .i_issue_valid     (i_issue_valid),
       .i_issue_op        (i_issue_op),
       .i_issue_resv      (i_issue_resv),
+      .i_p3_rank         (i_p3_rank),
       .o_tag_bank_busy   (o_tag_bank_busy),
       .o_tag_bank_stall  (o_tag_bank_stall),
       .o_part_pid        (o_part_pid),
@@ -163,6 +165,7 @@ module awl_tagpipe_tb
     logic [WB_ENTRIES-1:0] wb_free2;
     int                    trk_count3;
     int                    wb_count3;
+    resv_rank_t            rank3;
   } rec_t;
 
   rec_t stage[5];
@@ -438,12 +441,12 @@ module awl_tagpipe_tb
       if (prev[2].trk_alloc) trk_avail--;
       if (prev[2].wb_alloc) wb_avail--;
     end
-    trk_need = r.resv.trk ? int'(r.resv.trk_rank) : r.trk_count3;
-    wb_need  = r.resv.wb ? int'(r.resv.wb_rank) : r.wb_count3;
-    if (prev[1].valid && !prev[1].ret) begin
-      if (prev[1].trk_alloc) trk_need++;
-      if (prev[1].wb_alloc) wb_need++;
-    end
+    trk_need = r.resv.trk ? int'(r.rank3.trk) : r.trk_count3;
+    wb_need  = r.resv.wb ? int'(r.rank3.wb) : r.wb_count3;
+    if ((prev[1].valid && !prev[1].ret && prev[1].trk_alloc) || (r.resv.trk && r.rank3.trk_p4))
+      trk_need++;
+    if ((prev[1].valid && !prev[1].ret && prev[1].wb_alloc) || (r.resv.wb && r.rank3.wb_p4))
+      wb_need++;
     trk_ok = (popcount(trk_pool) >= 1) && (trk_avail > trk_need);
     wb_ok = (popcount(wb_pool) >= 1) && (wb_avail > wb_need);
 
@@ -960,12 +963,20 @@ module awl_tagpipe_tb
 
   function automatic resv_hold_t issue_resv_of(input int id);
     resv_hold_t resv;
-    resv = '0;
     resv.trk = trk_holders.exists(id);
-    resv.wb = wb_holders.exists(id);
-    foreach (trk_holders[h]) if (h < id) resv.trk_rank++;
-    foreach (wb_holders[h]) if (h < id) resv.wb_rank++;
+    resv.wb  = wb_holders.exists(id);
     return resv;
+  endfunction
+
+  // Older holders of the operation in P3 as they stand in this cycle, the operation in P4 apart
+  function automatic resv_rank_t p3_rank_of(input int id, input logic p4_valid, input int p4_id);
+    resv_rank_t rank;
+    rank = '0;
+    foreach (trk_holders[h]) if (h < id && !(p4_valid && h == p4_id)) rank.trk++;
+    foreach (wb_holders[h]) if (h < id && !(p4_valid && h == p4_id)) rank.wb++;
+    rank.trk_p4 = p4_valid && (p4_id < id) && trk_holders.exists(p4_id);
+    rank.wb_p4  = p4_valid && (p4_id < id) && wb_holders.exists(p4_id);
+    return rank;
   endfunction
 
   task automatic step_body();
@@ -1019,6 +1030,8 @@ module awl_tagpipe_tb
       stage[3].trk_count3 = int'(i_resv_trk_count);
       stage[3].wb_count3 = int'(i_resv_wb_count);
     end
+    i_p3_rank = stage[3].valid ? p3_rank_of(stage[3].id, stage[4].valid, stage[4].id) : '0;
+    stage[3].rank3 = i_p3_rank;
     if (stage[2].valid) begin
       stage[2].trk_free2 = i_trk_free;
       stage[2].wb_free2  = i_wb_free;
@@ -1132,6 +1145,7 @@ module awl_tagpipe_tb
     trk_holders.delete();
     wb_holders.delete();
     i_issue_resv = '0;
+    i_p3_rank = '0;
     i_resv_trk_count = '0;
     i_resv_wb_count = '0;
     i_inj_parity = 1'b0;
