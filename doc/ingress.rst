@@ -415,7 +415,8 @@ With the rank counted in P2 we ran, with ``dv/run_tests.sh`` and without coverag
   ``corner_last_resource``, ``random_traffic`` (seeds 1 to 4) and the tag pipeline unit testbench
   in its four configurations;
 - at full size, ``perf_stream_miss``, ``perf_read_hits``, ``perf_isolation``,
-  ``corner_set_all_held`` and ``smoke_paths``, from one build that also held the counter above.
+  ``corner_set_all_held`` and ``smoke_paths``, from one build that also held the counter above,
+  and ``perf_stream_miss`` (0.444) and ``perf_read_hits`` (0.500) again from a build without it.
 
 The other tests of the list were not run after this change.
 
