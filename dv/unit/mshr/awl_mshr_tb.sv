@@ -424,6 +424,8 @@ module awl_mshr_tb;
     c        = base_commit(t_line[trk], OP_FILL_ERR);
     c.op.cls = CLS_IN;
     c.op.trk = TRK_IDX_W'(trk);
+    c.op.way = WAY_IDX_W'(t_way[trk]);
+    c.op.pid = t_pid[trk];
     c.way    = WAY_IDX_W'(t_way[trk]);
     return c;
   endfunction
