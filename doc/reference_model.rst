@@ -218,11 +218,15 @@ Maintenance bound
 The register map derives the completion bound of a maintenance command. The checker computes it
 while each command runs, from what it sees at the ports and in the commit record:
 
-- ``N = SETS x WAYS`` operations at ``max(W / w, 1.5)`` cycles each, plus 6, where ``W / w`` is
-  the largest ratio of the weight sum to the MT weight written to ``ARB_WEIGHT`` while the command
-  runs (a weight of 0 counted as 1);
-- for every maintenance operation returned in the commit record, the longer of ``L_R + 20`` and
-  ``L_W + 2 x WB_ENTRIES``, and one cycle for every class IN operation;
+- ``ceil(N / 4)`` periods of ``P = 7 + ceil(4 / w) x (W - w) + 3`` cycles, with
+  ``N = SETS x WAYS``, where ``P`` is the longest period for the values written to ``ARB_WEIGHT``
+  while the command runs (a weight of 0 counted as 1);
+- for every maintenance operation returned in the commit record, one more period and the longer of
+  ``L_R + 20`` and ``L_W + 2 x WB_ENTRIES``;
+- one cycle for every class IN operation, and one for every RD, WB or ST commit record whose pick
+  came at least 128 cycles after the acceptance or the previous pick of its request, because that
+  pick may have been urgent (eligibility and cancelled picks are not visible to the checker, so it
+  counts too many rather than too few);
 - ``L_W + 2 x WB_ENTRIES`` for the last write-backs;
 - ``SETS / 4`` more when the command was written during the tag initialization walk;
 - 16 cycles from the ``START`` write to the first operation and from the last B to ``DONE``, for

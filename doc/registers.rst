@@ -321,25 +321,47 @@ command ran (from the start to the completion). A reset drops the command.
 Completion bound
 ----------------
 
-We derive the bound from the arbitration rules. With
-``N = SETS x WAYS`` operations, ``w`` the MT weight and ``W`` the sum of the four weights of
-``ARB_WEIGHT`` (each 0 counted as 1), and ``R`` the cycles an operation holds one of the four
-maintenance entries of the ingress from acceptance to commit (about 6 without a return), the walk
-commits within
+We derive the bound from the issue rules of the ingress. The symbols are:
 
-``T_walk <= N x max(W / w, R / 4) + R`` cycles
+- ``N = SETS x WAYS``, the operations of a walk;
+- ``w``, the MT weight, and ``W``, the sum of the four weights of ``ARB_WEIGHT`` (each 0 counted
+  as 1);
+- ``R = 7``, the cycles from the acceptance of an operation into one of the four maintenance
+  entries to the acceptance of the next operation into the same entry, when the operation is picked
+  in its first eligible cycle (acceptance, pick, and P0 to P4).
 
-when no maintenance operation is returned. Every class with work gets its weight in each round, so
-under full load the MT class issues ``w`` of every ``W`` operations, and without other traffic the
-four entries limit it to about one operation per 1.5 cycles. Each returned operation adds at most
-the time until its wake event: a tracker closing (memory read latency plus the fill, about
-``L_R + 20`` cycles) or a write-back entry freeing (memory write latency plus the B, about
-``L_W + 2 x WB_ENTRIES`` cycles). Up to four returned operations wait at the same time. After the
-last commit, the occupied write-back entries are written within ``L_W + 2 x WB_ENTRIES`` cycles.
+A maintenance entry is eligible from the cycle after its acceptance. From then on at most three
+other maintenance entries are picked ahead of it, so the MT class needs at most ``ceil(4 / w)``
+turns of the round robin to reach it. Before each of those turns the other three classes take at
+most ``W - w`` picks. An entry therefore waits at most ``ceil(4 / w) x (W - w) + 3`` cycles for
+its pick, and each of the four entries starts a new operation at least every
 
-At full size with the reset weights (``W = 9``, ``w = 1``), this is about 295,000 cycles (0.61 ms
-at 480 MHz) with every class busy, and about 49,000 cycles with no other traffic, plus the memory
-latencies of the returned operations.
+``P = R + ceil(4 / w) x (W - w) + 3`` cycles.
+
+The walk commits within
+
+``T_walk <= ceil(N / 4) x P + U + I`` cycles
+
+when no maintenance operation is returned, where ``U`` counts the picks of urgent RD, WB and ST
+entries and ``I`` the picks of class IN while the command runs. Both go ahead of the round robin.
+Each returned operation adds its wake time and one more period ``P``. The wake event is a tracker
+closing (memory read latency plus the fill, about ``L_R + 20`` cycles) or a write-back entry
+freeing (memory write latency plus the B, about ``L_W + 2 x WB_ENTRIES`` cycles). After the last
+commit, the occupied write-back entries are written within ``L_W + 2 x WB_ENTRIES`` cycles.
+
+The bound does not count cycles in which a maintenance entry is held by a tag bank stall or by the
+data bank queue room, or passed by a younger maintenance entry on an idle tag bank. The walk sends
+the ways of one set in order, so the four entries normally share a tag bank.
+
+Note that the bound does not assume that the MT class gets ``w`` of every ``W`` picks, because it
+does not when ``w`` is above four. The current class keeps the grant only while it has an eligible
+entry, and each maintenance entry is busy for ``R - 1`` cycles after its pick. The MT class
+therefore loses its turn after four picks, and a turn that comes while all four entries are in the
+pipeline is skipped. With no other traffic each entry starts an operation every ``R`` cycles, so a
+walk takes about ``N x R / 4`` cycles, 1.75 per operation.
+
+At full size with the reset weights (``W = 9``, ``w = 1``, ``P = 42``) the bound is 344,064 cycles
+(0.72 ms at 480 MHz) plus ``U`` and ``I``, and about 57,344 cycles with no other traffic.
 
 The checker of the top-level testbench computes this bound for every command of every test, with
 ``R = 6``, the memory latencies it sees on the AXI port and 16 cycles for the start and the status

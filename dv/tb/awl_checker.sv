@@ -263,15 +263,20 @@ module awl_checker
   longint read_latency[PARTS];
 
   // MAINTENANCE COMPLETION BOUND
-  // The bound of the register map: N x max(W / w, R / 4) + R for the walk, with R = 6, plus the
-  // wake time of every returned maintenance operation, one cycle per class IN operation, and the
-  // write-back of the entries occupied at the last commit. The memory latencies are the largest
-  // seen on the AXI port while the command runs, from the first cycle of AxVALID to the last R
-  // beat or the B, counting the age of every burst still open, so that a memory the test holds
-  // back lengthens the bound instead of failing it.
+  // The bound of the register map: ceil(N / 4) periods of R + ceil(4 / w) x (W - w) + 3 cycles
+  // for the walk, with R = 7, plus a wake time and one more period for every returned maintenance
+  // operation, one cycle per class IN pick and per RD, WB or ST pick that may have been urgent,
+  // and the write-back of the entries occupied at the last commit. The memory latencies are the
+  // largest seen on the AXI port while the command runs, from the first cycle of AxVALID to the
+  // last R beat or the B, counting the age of every burst still open, so that a memory the test
+  // holds back lengthens the bound instead of failing it.
   localparam longint MAINT_OPS = longint'(SETS) * longint'(WAYS);
-  localparam real MAINT_HOLD = 6.0;
+  localparam longint MAINT_ENTRIES = longint'(MT_DEPTH);
+  localparam longint MAINT_ROUNDS = (MAINT_OPS + MAINT_ENTRIES - 1) / MAINT_ENTRIES;
+  localparam longint MAINT_HOLD = 7;  // acceptance, pick, P0 to P4
   localparam longint FILL_CLOSE = 20;
+  localparam longint URGENT_WAIT = 128;
+  localparam longint PICK_TO_COMMIT = 5;
   // The register map gives no figure for the cycles from the START write to the first operation
   // and from the last B to DONE, so the checker allows 16 cycles for them.
   localparam longint MAINT_LATENCY = 16;
@@ -280,9 +285,10 @@ module awl_checker
   bit maint_late;  // already reported past the bound
   longint maint_start;
   longint maint_hold;  // start written during the tag walk
-  real maint_ratio;
+  longint maint_period;
   int maint_returns;
   int maint_internal;
+  int maint_urgent;
   longint maint_rd_lat;
   longint maint_wr_lat;
   int maint_done_count;
@@ -290,6 +296,7 @@ module awl_checker
   longint maint_last_bound;
   longint maint_worst_time;
   longint maint_worst_bound;
+  longint last_pick[int];  // by {class, source, tag}
 
   // RESET AND PROGRESS
   longint cycle;
@@ -364,6 +371,7 @@ module awl_checker
     aw_waiting = 1'b0;
     ar_waiting = 1'b0;
     ar_open.delete();
+    last_pick.delete();
     arb_weight = 32'h0000_1224;
     maint_busy = 1'b0;
     u_model.reset_state();
@@ -436,16 +444,17 @@ module awl_checker
   endfunction
 
   // MAINTENANCE COMMANDS
-  function automatic real weight_ratio(logic [APB_DATA_W-1:0] weights);
-    int total = 0;
-    int mt;
-    for (int k = 0; k < 4; k++) total += (weights[4*k+:4] == 0) ? 1 : int'(weights[4*k+:4]);
-    mt = (weights[15:12] == 0) ? 1 : int'(weights[15:12]);
-    return real'(total) / real'(mt);
+  function automatic longint period_of(logic [APB_DATA_W-1:0] weights);
+    longint total = 0;
+    longint mt;
+    longint turns;
+    for (int k = 0; k < 4; k++) total += (weights[4*k+:4] == 0) ? 1 : longint'(weights[4*k+:4]);
+    mt = (weights[15:12] == 0) ? 1 : longint'(weights[15:12]);
+    turns = (MAINT_ENTRIES + mt - 1) / mt;
+    return MAINT_HOLD + turns * (total - mt) + MAINT_ENTRIES - 1;
   endfunction
 
   function automatic longint maint_bound();
-    real per_op;
     longint drain;
     longint wake;
     longint rd_lat;
@@ -459,27 +468,28 @@ module awl_checker
     end
     if (ar_waiting && cycle - ar_valid_first > rd_lat) rd_lat = cycle - ar_valid_first;
     if (aw_waiting && cycle - aw_valid_first > wr_lat) wr_lat = cycle - aw_valid_first;
-    per_op = (maint_ratio > MAINT_HOLD / 4.0) ? maint_ratio : MAINT_HOLD / 4.0;
-    drain  = wr_lat + 2 * WB_ENTRIES;
-    wake   = (rd_lat + FILL_CLOSE > drain) ? rd_lat + FILL_CLOSE : drain;
-    return maint_hold + MAINT_LATENCY + longint'(real'(MAINT_OPS) * per_op + MAINT_HOLD) +
-        longint'(maint_returns) * wake + longint'(maint_internal) + drain;
+    drain = wr_lat + 2 * WB_ENTRIES;
+    wake  = (rd_lat + FILL_CLOSE > drain) ? rd_lat + FILL_CLOSE : drain;
+    return maint_hold + MAINT_LATENCY + MAINT_ROUNDS * maint_period +
+        longint'(maint_returns) * (wake + maint_period) + longint'(maint_internal) +
+        longint'(maint_urgent) + drain;
   endfunction
 
   function automatic void maint_write(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data);
-    real ratio;
+    longint period;
     if (addr == 12'h008) begin
       arb_weight = data;
-      ratio = weight_ratio(data);
-      if (maint_busy && ratio > maint_ratio) maint_ratio = ratio;
+      period = period_of(data);
+      if (maint_busy && period > maint_period) maint_period = period;
     end else if (addr == 12'h040 && data[31]) begin
       maint_busy = 1'b1;
       maint_late = 1'b0;
       maint_start = cycle;
       maint_hold = init_done ? 0 : INIT_CYCLES;
-      maint_ratio = weight_ratio(arb_weight);
+      maint_period = period_of(arb_weight);
       maint_returns = 0;
       maint_internal = 0;
+      maint_urgent = 0;
       maint_rd_lat = 0;
       maint_wr_lat = 0;
     end
@@ -516,8 +526,9 @@ module awl_checker
       maint_worst_bound = limit;
     end
     $display(
-        "CHECKER: maintenance command of cycle %0d seen complete after %0d cycles, bound %0d (W/w %0.2f, %0d returns, read latency %0d, write latency %0d)",
-        maint_start, elapsed, limit, maint_ratio, maint_returns, maint_rd_lat, maint_wr_lat);
+        "CHECKER: maintenance command of cycle %0d seen complete after %0d cycles, bound %0d (period %0d, %0d returns, %0d IN picks, %0d urgent picks, read latency %0d, write latency %0d)",
+        maint_start, elapsed, limit, maint_period, maint_returns, maint_internal, maint_urgent,
+        maint_rd_lat, maint_wr_lat);
   endfunction
 
   // READ OUTCOMES
@@ -685,6 +696,22 @@ module awl_checker
     endcase
   endfunction
 
+  // A pick can be urgent once its entry has waited 128 cycles since its acceptance or its last
+  // pick. Eligibility and cancelled picks are not visible here, so every pick that comes that late
+  // is counted, which can only lengthen the bound.
+  function automatic void note_pick(commit_t c);
+    int key;
+    longint pick;
+    longint since;
+    key = key_of(c.op.cls, c.op.src, c.op.rtag);
+    if (!reqs.exists(key)) return;
+    pick  = cycle - PICK_TO_COMMIT;
+    since = reqs[key].accept_cycle;
+    if (last_pick.exists(key) && last_pick[key] > since) since = last_pick[key];
+    if (maint_busy && pick - since >= URGENT_WAIT) maint_urgent++;
+    last_pick[key] = pick;
+  endfunction
+
   function automatic void monitor_commit();
     commit_t c = i_commit;
     req_t r;
@@ -692,6 +719,7 @@ module awl_checker
     last_commit = cycle;
     if (maint_busy && c.op.cls == CLS_MT && c.ret) maint_returns++;
     if (maint_busy && c.op.cls == CLS_IN) maint_internal++;
+    if (c.op.cls inside {CLS_RD, CLS_WB, CLS_ST}) note_pick(c);
     // A returned parity repair still drops its way (interface, "Commit record").
     if (c.ret && c.par_repair) u_model.parity_repair(c);
     if (c.op.cls inside {CLS_RD, CLS_WB, CLS_ST}) begin
