@@ -388,6 +388,10 @@ to the first read that shows completion.
        per walk (``maint_bound_urgent``)
      - 709 to 722
      - 353 to 399
+   * - full size, clean and invalidate by range and by partition, random traffic with 24 requests
+       outstanding, reset weights (``maint_bound``)
+     - 360,558 to 376,611
+     - 150,138 to 151,448
    * - full size, random traffic, ``ARB_WEIGHT`` 0x8224 (``random_traffic_full``, seeds 5 and 6)
      - 147,559 to 151,092
      - 88,893 to 89,283
@@ -395,7 +399,6 @@ to the first read that shows completion.
      - 350,195 and 350,821
      - 57,439 and 57,455
 
-``maint_bound`` (full size, four commands under random traffic with the reset weights) has not
-yet been run against this form of the bound. In ``maint_bound_urgent`` the load keeps at most four
+In ``maint_bound_urgent`` the load keeps at most four
 requests of each class waiting, so the WB and ST classes seldom take their whole weight of 15, and
 the walks stay well inside the bound.
