@@ -399,6 +399,5 @@ to the first read that shows completion.
      - 350,195 and 350,821
      - 57,439 and 57,455
 
-In ``maint_bound_urgent`` the load keeps at most four
-requests of each class waiting, so the WB and ST classes seldom take their whole weight of 15, and
-the walks stay well inside the bound.
+In ``maint_bound_urgent`` the load keeps at most four requests of each class waiting, so the WB and
+ST classes seldom take their whole weight of 15, and the walks stay well inside the bound.
