@@ -19,7 +19,7 @@ SV_SOURCES = $(shell find rtl dv syn formal -name '*.sv' -o -name '*.svh' | sort
 
 export TMPDIR := /tmp
 
-.PHONY: all lint lint-filelist lint-format lint-formal test test-prim coverage elab mutants formal model synth pnr \
+.PHONY: all lint lint-filelist lint-format lint-formal test test-prim coverage elab mutants formal model synth pnr netlist-check \
 	clean
 
 all: lint test elab
@@ -120,21 +120,28 @@ synth:
 	bash scripts/synth_report.sh $(FLOW_LOGS)/awl_timing.log $(FLOW_REPORTS)/synth_stat.txt \
 		| tee $(BUILD_DIR)/synth/summary.txt
 
-# The 256-set slice is past the 40,000-cell limit for a whole-block layout, so each unit is laid
-# out alone. A unit over the limit, or a cell count that cannot be read, stops its layout.
+# The 256-set slice is past 40,000 cells, so each unit is laid out alone. A unit must still fit one
+# layout on a 24 GB machine, about 60,000 cells. A larger one stops after synthesis and is laid out
+# by its sub-modules, since AWL_TOP may name any module of the design. A cell count that cannot be
+# read also stops the layout. make pnr-synth-<module> runs only the synthesis and the size check.
 PNR_UNITS ?= awl_cfg awl_axi awl_stash awl_part awl_tagpipe awl_mshr awl_ingress awl_data
 PNR_CORES ?= 2
+PNR_MAX_CELLS := 60000
 PNR_ARGS = DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(BUILD_DIR)/pnr/$*) \
 	AWL_SETS=256 AWL_TOP=$* NUM_CORES=$(PNR_CORES)
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 
-pnr-%:
+pnr-synth-%:
 	mkdir -p $(BUILD_DIR)/pnr/$*
 	$(MAKE) -C $(FLOW_HOME) $(PNR_ARGS) synth
-	awk '/ cells$$/ { found = 1; if ($$1 > 40000) { print "$*: " $$1 " cells, over 40,000"; \
-		exit 1 } exit } END { if (!found) { print "$*: no cell count"; exit 1 } }' \
+	awk -v limit=$(PNR_MAX_CELLS) '/ cells$$/ { found = 1; print "$*: " $$1 " cells"; \
+		if ($$1 > limit) { print "$*: over " limit " cells, lay it out by its sub-modules"; exit 1 } \
+		exit } END { if (!found) { print "$*: no cell count"; exit 1 } }' \
 		$(BUILD_DIR)/pnr/$*/reports/asap7/awl/base/synth_stat.txt
+
+pnr-%:
+	$(MAKE) pnr-synth-$*
 	$(MAKE) -C $(FLOW_HOME) $(PNR_ARGS) finish
 	$(MAKE) -C $(FLOW_HOME) $(PNR_ARGS) run RUN_SCRIPT=$(abspath syn/pnr_report.tcl) \
 		RUN_LOG_NAME_STEM=awl_pnr

@@ -6,16 +6,34 @@ export DESIGN_NICKNAME = awl
 AWL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 AWL_SETS ?= 2048
 
-# Units without a SETS parameter
-AWL_FIXED_UNITS := awl_axi awl_stash
-
 # SOURCES
 # The synthesis file list starts with the package. The macro models at its
 # end are for simulation only and are left out here.
 AWL_SOURCES := $(shell grep -E '^[^/#+-].*\.s?v$$' $(AWL_ROOT)/syn/awl_syn.f)
 export VERILOG_FILES := $(addprefix $(AWL_ROOT)/, \
 	$(filter-out syn/ram/fakeram% syn/ram/awl_fakeram_model.sv,$(AWL_SOURCES)))
-export VERILOG_TOP_PARAMS = $(if $(filter $(AWL_TOP),$(AWL_FIXED_UNITS)),,SETS $(AWL_SETS))
+
+# TOP PARAMETERS
+# SETS goes to any top that declares it. A sub-module laid out alone that
+# takes a width derived from the set count gets it from the table below,
+# as its parent would pass it at AWL_SETS.
+AWL_TOP_FILE := $(shell grep -lE '^module $(AWL_TOP)\b' $(VERILOG_FILES))
+ifneq ($(words $(AWL_TOP_FILE)),1)
+  $(error AWL_TOP $(AWL_TOP) is not a module of syn/awl_syn.f)
+endif
+AWL_TOP_HAS_SETS := $(shell grep -cE '^\s*parameter int SETS\b' $(AWL_TOP_FILE))
+AWL_SET_W := $(shell awk 'BEGIN { print int(log($(AWL_SETS)) / log(2) + 0.5) }')
+
+# Tag pipeline widths: a 42-bit line address less the set index, plus 11
+# state bits per way, 16 ways per row, rows spread over 4 banks
+AWL_TAG_ROW_W := $(shell echo $$((16 * (42 - $(AWL_SET_W) + 11))))
+AWL_TAG_ROW_AW := $(shell echo $$(($(AWL_SET_W) - 2)))
+AWL_PARAMS_awl_tagpipe_wbuf = ROW_W $(AWL_TAG_ROW_W) ADDR_W $(AWL_TAG_ROW_AW)
+AWL_PARAMS_awl_tagpipe_decide = SET_W $(AWL_SET_W)
+AWL_PARAMS_awl_tagpipe_keys = SET_W $(AWL_SET_W)
+
+export VERILOG_TOP_PARAMS = $(if $(filter 1,$(AWL_TOP_HAS_SETS)),SETS $(AWL_SETS)) \
+	$(AWL_PARAMS_$(AWL_TOP))
 export SDC_FILE := $(AWL_ROOT)/syn/constraint.sdc
 
 # SYNTHESIS
