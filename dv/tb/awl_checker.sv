@@ -915,6 +915,8 @@ module awl_checker
     u_model.init_line(line, data);
   endtask
 
+  // The tag RAMs of a netlist are macro tiles, so its tag rows are not checked.
+`ifndef AWL_NETLIST
   function automatic logic [ROW_W-1:0] tag_row(int set);
     int row = set >> 2;
     case (tag_bank_of(
@@ -926,6 +928,7 @@ module awl_checker
       default: return u_dut.u_tagpipe.g_bank[3].u_ram.mem[row];
     endcase
   endfunction
+`endif
 
   // Tests call these from many places and the simulator copies a task body into every call site,
   // so the work runs once in the process below and the tasks only hand it over.
@@ -972,9 +975,11 @@ module awl_checker
   end
 
   function automatic void quiescent_now();
+`ifndef AWL_NETLIST
     logic [ROW_W-1:0] rows[SETS];
     for (int s = 0; s < SETS; s++) rows[s] = tag_row(s);
     u_model.check_rows(rows);
+`endif
     u_model.check_idle();
     foreach (reqs[k])
     fail("progress", $sformatf("%s still in flight at a quiescent point", req_text(reqs[k])));

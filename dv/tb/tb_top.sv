@@ -182,6 +182,8 @@ module tb_top;
   logic apb_pslverr;
   logic irq;
   commit_t commit;
+  logic [TRACKERS-1:0] trk_free;
+  logic [WB_ENTRIES-1:0] wb_free;
 
   // CLOCK AND CYCLE COUNT
 
@@ -314,7 +316,17 @@ module tb_top;
       .o_irq(irq)
   );
 
-  assign commit = u_dut.commit;
+  // INTERNAL PROBES
+  // A netlist keeps the ports of the units but not the names of the nets between them.
+`ifdef AWL_NETLIST
+  assign commit   = u_dut.u_tagpipe.o_commit;
+  assign trk_free = u_dut.u_mshr.o_trk_free;
+  assign wb_free  = u_dut.u_mshr.o_wb_free;
+`else
+  assign commit   = u_dut.commit;
+  assign trk_free = u_dut.trk_free;
+  assign wb_free  = u_dut.wb_free;
+`endif
 
   // FORMAL PROPERTIES AS ASSERTIONS
   awl_formal_check #(
@@ -327,9 +339,9 @@ module tb_top;
   ) u_formal_check (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
-      .i_commit     (u_dut.commit),
-      .i_trk_free   (u_dut.trk_free),
-      .i_wb_free    (u_dut.wb_free),
+      .i_commit     (commit),
+      .i_trk_free   (trk_free),
+      .i_wb_free    (wb_free),
       .i_awvalid    (axi_awvalid),
       .i_awready    (axi_awready),
       .i_awid       (axi_awid),
