@@ -5,6 +5,16 @@ read_spef $::env(RESULTS_DIR)/6_final.spef
 
 set failures [list]
 
+# CELLS
+# Taps and fillers are left out of the count.
+set cells 0
+foreach inst [[ord::get_db_block] getInsts] {
+  if { ![regexp {^(TAPCELL|FILLER)} [[$inst getMaster] getName]] } {
+    incr cells
+  }
+}
+puts "cells $cells"
+
 # ROUTING
 # A signal net with two or more pins and no wire is unrouted.
 set unrouted 0
