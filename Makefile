@@ -146,5 +146,19 @@ pnr-%:
 	$(MAKE) -C $(FLOW_HOME) $(PNR_ARGS) run RUN_SCRIPT=$(abspath syn/pnr_report.tcl) \
 		RUN_LOG_NAME_STEM=awl_pnr
 
+# NETLIST CHECKS
+# The 256-set slice is synthesized with its unit boundaries kept, because the testbench reads the
+# commit record and the free lists at unit ports (AWL_NETLIST); flat synthesis leaves those nets
+# without names. Outside CI for its run time.
+NETLIST_DIR = $(BUILD_DIR)/netlist
+NETLIST_ARGS = DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(NETLIST_DIR)) \
+	AWL_SETS=256 SYNTH_HIERARCHICAL=1
+
+netlist-check:
+	mkdir -p $(NETLIST_DIR)
+	$(MAKE) -C $(FLOW_HOME) $(NETLIST_ARGS) synth
+	bash dv/netlist/run.sh $(NETLIST_DIR)/results/asap7/awl/base/1_2_yosys.v $(NETLIST_DIR)/sim 256 \
+		| tee $(NETLIST_DIR)/summary.txt
+
 clean:
 	rm -rf $(BUILD_DIR)
