@@ -5,8 +5,10 @@ Synthesis and layout note
 The slice is built for ASAP7 at 480 MHz (2,083 ps) with the stock OpenROAD flow, from one flow
 configuration (``syn/config.mk``) and one SDC (``syn/constraint.sdc``). ``make synth``
 synthesizes and times the full 2 MiB slice. ``make pnr`` lays out the 256 KiB build
-(``SETS = 256``) unit by unit, because the whole slice at 256 sets is 542,478 cells, far past
-the specification's limit of 40,000 cells for a whole-block layout.
+(``SETS = 256``) unit by unit. The whole slice at 256 sets is 542,478 cells, and the
+specification lets a block past 40,000 cells be laid out by units or at reduced sizes. A unit
+must still fit one layout on a 24 GB machine, which is about 60,000 ASAP7 cells, so a unit past
+that is laid out by its sub-modules.
 
 Flow
 ====
@@ -26,14 +28,33 @@ Two variables select what is built. Both are passed to the flow by the make targ
      - Meaning
    * - ``AWL_TOP``
      - ``awl_top``
-     - module taken as the top, the slice or one unit (``awl_cfg``, ``awl_data``, ...)
+     - module taken as the top: the slice, a unit (``awl_cfg``, ``awl_data``, ...) or any
+       module below one (``awl_tagpipe_wbuf``, ``awl_mshr_trk``, ...)
    * - ``AWL_SETS``
      - 2048
-     - ``SETS`` of the top, 256 for ``make pnr``
+     - set count of the slice, 256 for ``make pnr``
 
-``SETS`` is passed to every top that has it. ``awl_axi`` and ``awl_stash`` do not depend on the
-set count and take no parameter. The other parameters keep their defaults, which are the values
-the slice passes to its units, so a unit laid out alone is the unit of the slice.
+``SETS`` is passed to every top that declares it (``awl_axi`` and ``awl_stash`` do not). A few
+sub-modules take a width that their parent derives from the set count, and ``syn/config.mk``
+computes it the same way from ``AWL_SETS``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Parameters
+     - At 256 sets
+   * - ``awl_tagpipe_wbuf``
+     - ``ROW_W`` (16 ways of a 42-bit line address less the set index, plus 11 state bits),
+       ``ADDR_W`` (set index less the 2 bank bits)
+     - 720, 6
+   * - ``awl_tagpipe_decide``, ``awl_tagpipe_keys``
+     - ``SET_W``
+     - 8
+
+The other parameters keep their defaults, which are the values the slice passes down, so a unit
+or sub-module laid out alone is the one in the slice. The table must follow the RTL when a
+parent changes how it derives a width.
 
 After synthesis, ``make synth`` runs ``scripts/synth_timing.tcl`` on the netlist with an ideal
 clock and ``scripts/synth_report.sh`` writes ``summary.txt``. The report fails if any port or
@@ -41,11 +62,12 @@ endpoint is unconstrained or if a figure is missing from the log. Gates lose the
 in technology mapping, so only the worst path, the failing endpoints, flops and macros are
 grouped by unit.
 
-``make pnr`` takes the eight units in turn (``make pnr-awl_cfg`` takes one). A unit that is over
-40,000 cells after synthesis is refused before placement, so ``make pnr`` fails while any unit
-is over. A unit under the limit goes through the flow's ``finish`` target, and then
-``syn/pnr_report.tcl`` loads the final database with the extracted parasitics and fails the
-unit unless:
+``make pnr`` takes the eight units in turn, and ``make pnr-<module>`` takes one unit or
+sub-module. Each is synthesized first. A top over 60,000 cells stops there with a message that
+it must be laid out by its sub-modules, and so does a synthesis report without a cell count.
+``make pnr-synth-<module>`` runs only this step. A top under the limit goes through the flow's
+``finish`` target, and then ``syn/pnr_report.tcl`` loads the final database with the extracted
+parasitics and fails the layout unless:
 
 - every signal net with two or more pins has a wire,
 - the router's final DRC report is empty,
@@ -108,9 +130,9 @@ Full-size timing
 ----------------
 
 Every run is ``make synth`` at full size, WC and BC corners, ideal clock, before clock tree and
-hold repair. All three read an earlier SDC in which the period variable had another name, so ABC
-mapped without a delay target. The second netlist timed with the current SDC gives the same
-slack, hold and endpoint figures. The third run has not been repeated with the current SDC.
+hold repair. The first three read an earlier SDC in which the period variable had another name,
+so ABC mapped without a delay target. The fourth run used the current SDC, and its log shows ABC
+mapping with a 2,083 ps target. It gave the same netlist size and the same slack as the third.
 
 .. list-table::
    :header-rows: 1
@@ -140,6 +162,14 @@ slack, hold and endpoint figures. The third run has not been repeated with the c
      - 76,692
      - 416
    * - third, with the registered ``RREADY`` select
+     - 0 (worst slack +58)
+     - 0
+     - none
+     - 13
+     - 663,212
+     - 77,780
+     - 416
+   * - fourth, current SDC
      - 0 (worst slack +58)
      - 0
      - none
@@ -209,9 +239,56 @@ The one failing path of the second run goes from ``i_axi_rid`` through the per-I
 the two AXI budgets and needs 492 ps. The RTL now registers one accept bit per read ID, and
 ``o_axi_rready`` only selects it by ``i_axi_rid`` (finding T1 of the design review). A skid
 register on R would also have fixed the path, but it would refuse second beats while a first beat
-waits, which the specification does not allow. In the third run that path has +58 ps, the worst
-of the slice, and ``awl_ingress`` has the worst path inside a unit (+90 ps, ``i_rst_n`` to its
-credit counters).
+waits, which the specification does not allow. In the third and fourth runs that path has
++58 ps, the worst of the slice. The next nine setup paths of the fourth run all end in the credit
+counters of ``awl_ingress`` (``owed_r``), from ``i_rst_n`` (+90 to +127 ps) and from
+``i_creq_opcode`` (+124 to +234 ps). The worst hold path is ``i_rst_n`` to the ``o_axi_bready``
+flop of ``awl_axi`` (+13 ps), followed by the ``o_apb_prdata`` flops to their ports (+27 ps).
+Worst setup path ending in each unit in the fourth run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Slack (ps)
+     - Flops
+     - Path
+   * - ``awl_axi``
+     - 629
+     - 1,719
+     - ``i_axi_rid`` to a read ID tracker FIFO count
+   * - ``awl_cfg``
+     - 291
+     - 918
+     - ``i_apb_paddr`` to ``o_apb_prdata``
+   * - ``awl_data``
+     - 449
+     - 33,186
+     - fill buffer bank select to the write-back line store
+   * - ``awl_ingress``
+     - 90
+     - 15,003
+     - ``i_rst_n`` to ``owed_r``
+   * - ``awl_mshr``
+     - 409
+     - 9,817
+     - ``i_rst_n`` to tracker state
+   * - ``awl_part``
+     - 495
+     - 2,240
+     - tag pipeline window tracker to the occupancy counters
+   * - ``awl_stash``
+     - 707
+     - 2,327
+     - ``i_rst_n`` to a hint queue count
+   * - ``awl_tagpipe``
+     - 267
+     - 12,570
+     - ``p3_eq_r`` to the forwarding window row
+   * - output ports
+     - 58
+     -
+     - ``i_axi_rid`` to ``o_axi_rready``
 
 Size at 256 sets
 ----------------
@@ -277,21 +354,32 @@ also synthesized alone as the top (``AWL_TOP``), as ``make pnr`` does.
 Layout decision
 ---------------
 
-The 256-set slice is past the 40,000-cell limit, so ``make pnr`` takes the units one at a time
-at the 256-set parameters. Four units are under the limit. The other four are over it because
-of state held in flops:
+The 256-set slice is past 40,000 cells, so ``make pnr`` takes the units one at a time at the
+256-set parameters. A unit must also fit one layout on a 24 GB machine, about 60,000 cells.
+``awl_cfg``, ``awl_axi``, ``awl_stash`` and ``awl_part`` are under that size and are laid out
+whole. The other four are over it because of state held in flops:
 
 - ``awl_data`` keeps the 16 fill buffers and the 16-line write-back line store in flops
   (``awl_data_fill`` 67,476 cells and ``awl_data_store`` 58,013 cells at 256 sets), beside four
   bank response FIFOs and the tiling logic of the RAM wrapper.
 - ``awl_ingress`` keeps the line data of the WB and ST classes in flops, 25,607 cells for each
   class buffer.
-- ``awl_mshr`` keeps 64 trackers with their reader lists in flops (``awl_mshr_trk`` 72,748 cells).
+- ``awl_mshr`` keeps 64 trackers with their reader lists in flops.
 - ``awl_tagpipe`` holds whole 16-way tag rows in flops at every stage, in the forwarding window
   and in the four row write buffers (about 10,000 cells each).
 
-The line buffers are wide, written a line at a time and read a beat at a time, so they are the
-first candidates for RAM. Until the four units shrink, they are not laid out.
+The line buffers of ``awl_data`` and ``awl_ingress`` are wide, written a line at a time and read
+a beat at a time, so they are moving into RAM. A unit still past 60,000 cells after that is laid
+out by its sub-modules, with ``AWL_TOP`` naming the sub-module.
+
+``awl_mshr`` cannot be laid out that way today. Synthesized alone at 256 sets (``make
+pnr-synth-awl_mshr_trk``), ``awl_mshr_trk`` is 72,190 cells with 8,705 flops, and its only
+sub-modules are three small ``awl_mshr_pick`` arbiters. Its state is 64 tracker records, each
+written and read through a tracker index and partly compared on every lookup. The reader lists
+(3,584 flops, four 14-bit readers per tracker) and the line addresses (2,688 flops, searched by
+line on every lookup) are the bulk of it. The reader lists are under the 4,096 bits above which the
+RAM wrapper maps an array onto macros, and the line addresses are searched every cycle, which a
+RAM cannot do, so the unit needs an RTL change before it can be laid out. ``awl_mshr_wb`` is 6,881 cells alone.
 
 Unit layouts
 ------------
@@ -352,12 +440,37 @@ tree synthesis and passed. Its worst setup path is the ``i_axi_rid`` to ``o_axi_
 that fails in the full-size synthesis. Alone, after sizing and with a smaller load, it meets
 timing with 80 ps to spare.
 
+Netlist checks
+==============
+
+``make netlist-check`` synthesizes the 256-set slice with the flow's ``synth`` target and the
+same configuration, with one difference: ``SYNTH_HIERARCHICAL=1`` keeps the unit boundaries. The
+testbench drives its reference model from the commit record and checks the free tracker and
+write-back entry lists, which in the RTL are nets of ``awl_top``. Flat synthesis leaves those
+nets without names, while the hierarchical netlist still has them as the ports ``o_commit`` of
+``u_tagpipe`` and ``o_trk_free`` and ``o_wb_free`` of ``u_mshr``. The testbench reads them there
+when ``AWL_NETLIST`` is defined. The tag rows of a netlist are spread over macro tiles, so the
+quiescent check of the tag rows against the model is skipped in that build, and the other
+quiescent checks still run. ``dv/netlist/run.sh`` then runs two checks:
+
+- ``smoke_paths`` with seed 1 in Verilator, on the netlist with the platform's RVT cell models,
+  ``empty.v`` and the macro models of ``syn/ram``. Verilator ignores the specify blocks of the
+  cell models, so this is a zero-delay, two-state check of the function.
+- A start from X in Icarus (``dv/netlist/awl_netlist_xcheck.sv``). Every flop and RAM word
+  starts unknown, every input is idle and known, and reset is held for 8 cycles. For 200 cycles
+  after reset, past the 64-cycle tag walk and the credit returns, every valid and ready, the
+  three credit returns, the AXI valids and readies, ``PREADY``, ``PSLVERR`` and the interrupt
+  must be 0 or 1.
+
+The target runs outside CI because the synthesis alone takes most of an hour on a shared
+machine and the netlist build is several times the RTL build.
+
 Not run
 =======
 
 - Timing of the 256-set slice as a whole.
-- Layout of ``awl_stash`` and ``awl_part``, which are under the limit.
-- Layout of ``awl_data``, ``awl_ingress``, ``awl_mshr`` and ``awl_tagpipe``, which are over it.
+- Layout of ``awl_data``, ``awl_ingress``, ``awl_mshr`` and ``awl_tagpipe``, which are past
+  60,000 cells, and of any sub-module.
 - Clock tree, hold repair and routing of the full-size slice. Its hold figure is before clock
   tree synthesis.
-- Simulation of a synthesized netlist.
+- ``make netlist-check`` to its end (see the known issues of the README).
