@@ -398,6 +398,7 @@ Slack is after routing with extracted parasitics and a propagated clock.
      - WC setup / hold (ps)
      - BC setup / hold (ps)
      - Result
+     - Run time
    * - ``awl_cfg``
      - 6,903
      - 0
@@ -405,6 +406,7 @@ Slack is after routing with extracted parasitics and a propagated clock.
      - 162 / 108
      - 316 / 42
      - passed
+     - not recorded
    * - ``awl_axi``
      - 9,123
      - 0
@@ -412,20 +414,30 @@ Slack is after routing with extracted parasitics and a propagated clock.
      - 80 / 61
      - 296 / 42
      - passed
+     - not recorded
    * - ``awl_stash``
-     - 
-     - 
-     - 
-     - 
-     - 
-     - not run
+     -
+     -
+     -
+     - +0.55 setup after global routing
+     -
+     - not finished, in detailed routing
+     - more than 2 hours on a loaded machine
    * - ``awl_part``
-     - 
-     - 
-     - 
-     - 
-     - 
-     - not run
+     -
+     -
+     -
+     - +69 setup after global routing
+     -
+     - not finished, in detailed routing
+     - more than 2 hours on a loaded machine
+
+``awl_stash`` and ``awl_part`` were laid out two at a time with two threads each, on a machine
+shared with other builds (load average near 30 on 8 cores), which is why global routing alone
+took about an hour. The tight path of ``awl_stash`` starts at the ``i_slot_release_slot`` port,
+which has a 600 ps input budget, and runs through the slot release and the hint queue line match
+into ``queue_r``, about 1,470 ps of logic and wire. An earlier layout of the same unit had +0.5 ps
+at the same stage.
 
 ``awl_cfg`` was laid out with an earlier SDC that measured port delays from ``i_clk``. Its
 routed database was then timed with the current SDC, which gives the slack in the table. Under
