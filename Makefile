@@ -148,7 +148,7 @@ pnr-%:
 
 # NETLIST CHECKS
 # The 256-set slice is synthesized with its unit boundaries kept, because the testbench reads the
-# commit record and the free lists at unit ports (AWL_NETLIST); flat synthesis leaves those nets
+# commit record and the free lists at unit ports (AWL_NETLIST), and flat synthesis leaves those nets
 # without names. Outside CI for its run time.
 NETLIST_DIR = $(BUILD_DIR)/netlist
 NETLIST_ARGS = DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(NETLIST_DIR)) \
