@@ -372,6 +372,32 @@ The line buffers of ``awl_data`` and ``awl_ingress`` are wide, written a line at
 a beat at a time, so they are moving into RAM. A unit still past 60,000 cells after that is laid
 out by its sub-modules, with ``AWL_TOP`` naming the sub-module.
 
+The synthesis of ``make netlist-check`` keeps every module over about 1,000 gate equivalents,
+so its report gives the sub-module sizes inside the 256-set slice (550,350 cells in all). For
+the two units that are not changing now:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Cells in the slice
+   * - ``awl_tagpipe``, its own logic
+     - 17,467
+   * - ``awl_tagpipe_decide``
+     - 12,958
+   * - ``awl_tagpipe_wbuf``, each of four
+     - 9,990
+   * - ``awl_tagpipe_keys``
+     - 5,144
+   * - ``awl_mshr_trk``
+     - 72,683
+   * - ``awl_mshr_wb``
+     - 6,396
+
+Every sub-module of ``awl_tagpipe`` fits one layout, the largest being ``awl_tagpipe_decide``.
+None of them has been laid out yet. Note that laying out the sub-modules leaves the stage
+registers of ``awl_tagpipe`` itself (17,467 cells) without a layout of their own.
+
 ``awl_mshr`` cannot be laid out that way today. Synthesized alone at 256 sets (``make
 pnr-synth-awl_mshr_trk``), ``awl_mshr_trk`` is 72,190 cells with 8,705 flops, and its only
 sub-modules are three small ``awl_mshr_pick`` arbiters. Its state is 64 tracker records, each
