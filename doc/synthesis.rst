@@ -500,8 +500,14 @@ quiescent checks still run. ``dv/netlist/run.sh`` then runs two checks:
   three credit returns, the AXI valids and readies, ``PREADY``, ``PSLVERR`` and the interrupt
   must be 0 or 1.
 
-The target runs outside CI because the synthesis alone takes most of an hour on a shared
+The target runs outside CI because the synthesis alone takes one to three hours on a shared
 machine and the netlist build is several times the RTL build.
+
+On the 256-set netlist of the current RTL (550,350 cells), the start from X passed: all 19
+control outputs were 0 or 1 in each of the 200 cycles. Icarus took 270 s and 5.7 GB to compile
+the netlist and 470 s to run. The Verilator build and ``smoke_paths`` have not been run on it.
+The testbench with ``AWL_NETLIST`` passes Verilator's lint on the RTL at 256 sets, where the
+same unit ports exist.
 
 Not run
 =======
@@ -511,4 +517,4 @@ Not run
   60,000 cells, and of any sub-module.
 - Clock tree, hold repair and routing of the full-size slice. Its hold figure is before clock
   tree synthesis.
-- ``make netlist-check`` to its end (see the known issues of the README).
+- ``smoke_paths`` on the netlist, and so ``make netlist-check`` to its end.
