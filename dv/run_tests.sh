@@ -15,7 +15,7 @@ cd "$(dirname "$0")/.."
 list=${LIST:-dv/tests/list.txt}
 known_file=dv/tests/known_issues.txt
 build=${BUILD:-build/tb}
-run_limit=${RUN_LIMIT:-900} # seconds per test run
+run_limit=${RUN_LIMIT:-3600} # seconds per test run, a backstop behind the cycle watchdog
 jobs_max=${JOBS:-$(nproc)}
 mkdir -p "$build/results"
 rm -f "$build"/results/*
