@@ -129,6 +129,36 @@ The operators are:
 A later draw only adds rows. A row leaves the count only with status ``no build`` or
 ``line gone``, and the next draw for its unit then adds a replacement of the same kind.
 
+Moved and gone lines
+====================
+
+When the RTL changes, we check the old text of every row against its file and line. A row whose
+statement is unchanged but now sits on another line, or in a file split off from its own, is
+pointed at the new place. Its old and new texts stay as they were, and its note gives the place it
+moved from. A row whose statement no longer exists as written gets the status ``line gone`` and a
+note that names what replaced it.
+
+The split of ``awl_ingress`` into sub-modules, the split of ``awl_tagpipe_decide``, the change to
+one reservation per waiter and the move of the data buffers into two-port RAM left eleven rows on
+other lines (``M01``, ``M02``, ``M05``, ``M06``, ``M12``, ``M13``, ``M15``, ``M16``, ``M25``,
+``M27`` and ``M30``). The loop of ``M27`` was part of the function ``index_of``, which
+``awl_ingress_accept`` and ``awl_ingress_answer`` now each hold, and the row points at the copy
+in ``awl_ingress_accept``, because that copy serves most of the uses of the original. Three rows
+lost their lines:
+
+* ``M11`` (``awl_data``, control), because the bank now takes fill writes through its RAM port
+  arbiter and ``o_fill_ok`` is computed from its grant,
+* ``M26`` (``awl_ingress``, control), because the answer registers moved into
+  ``awl_ingress_answer``, where the acknowledge is the output ``o_ans_ack``,
+* ``M29`` (``awl_ingress``, datapath), because the single reservation per pool, given to the
+  oldest waiter, was replaced by one reservation per waiter in ``awl_ingress_resv``.
+
+Their replacements are ``M31`` to ``M33``, drawn with seed 1. ``M31`` was drawn with the whole
+``awl_data`` testbench. ``M32`` and ``M33`` were drawn with the list of top-level tests of the
+first ``awl_ingress`` draw less ``arb_weights``, which is now a listed known issue, so its
+baseline run fails. That list holds the full-size seed of ``reset_mid_traffic``, so these two
+rows build both top-level configurations.
+
 Running
 =======
 
