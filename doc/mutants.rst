@@ -155,9 +155,32 @@ lost their lines:
 
 Their replacements are ``M31`` to ``M33``, drawn with seed 1. ``M31`` was drawn with the whole
 ``awl_data`` testbench. ``M32`` and ``M33`` were drawn with the list of top-level tests of the
-first ``awl_ingress`` draw less ``arb_weights``, which is now a listed known issue, so its
-baseline run fails. That list holds the full-size seed of ``reset_mid_traffic``, so these two
-rows build both top-level configurations.
+first ``awl_ingress`` draw less ``arb_weights``, which was a listed known issue at the time of
+the draw, so its baseline run would have failed. That list holds the full-size seed of
+``reset_mid_traffic``, so both top-level configurations were built for these two rows.
+
+We then ran the eleven re-pointed and three new rows with ``JOBS=3``, after passing baselines of
+their tests. The results are:
+
+* ``M01``, ``M02``, ``M06``, ``M12``, ``M13``, ``M15``, ``M16``, ``M25``, ``M27`` and ``M30``
+  were killed by the tests they name,
+* ``M31`` was killed by the ``full``, ``small`` and ``small_macro`` configurations of the
+  ``awl_data`` testbench, each of which stopped before printing its summary, and now names
+  ``small``,
+* ``M32`` was killed by ``reset_mid_traffic``, ``random_traffic`` and ``p1_line_sleeper``, and
+  now names ``p1_line_sleeper``,
+* ``M05`` passed its test and was proved equivalent again on the changed ``awl_tagpipe.sv``,
+* ``M33`` passed all six tests of its list. Its line drives ``core_same`` for the maintenance
+  entries, and ``core_same`` is read only under ``core_class``, which holds only read and
+  write-back entries, so the mutant cannot change an output. We started the script's eqy set-up
+  on it, which had proved 576 of its 1,236 partitions and none failed when this table was
+  committed, so the row stays ``survived`` until a proof passes.
+
+The other 16 live rows were not run again. Their files were unchanged or their lines held the
+same text, and they keep the results of their last run. The merge of the reservation rank then
+moved the line of ``M25`` by one (184 to 185), and that row was not run at its new line. It also
+changed ``awl_tagpipe.sv``, so the recorded proof of ``M05`` no longer matches the file and the
+next ``make mutants`` proves it again.
 
 Running
 =======
