@@ -172,9 +172,10 @@ their tests. The results are:
 * ``M05`` passed its test and was proved equivalent again on the changed ``awl_tagpipe.sv``,
 * ``M33`` passed all six tests of its list. Its line drives ``core_same`` for the maintenance
   entries, and ``core_same`` is read only under ``core_class``, which holds only read and
-  write-back entries, so the mutant cannot change an output. We started the script's eqy set-up
-  on it, which had proved 576 of its 1,236 partitions and none failed when this table was
-  committed, so the row stays ``survived`` until a proof passes.
+  write-back entries, so the mutant cannot change an output. The script's eqy set-up, run on it
+  alone, proved 1,232 of its 1,236 partitions and failed on the four that are bits 32 to 35 of
+  ``core_same`` itself, because eqy matches that net by name and cuts the design there. The row
+  stays ``survived`` until a proof with ``core_same`` left unmatched (``EQY_SETUP``) passes.
 
 The other 16 live rows were not run again. Their files were unchanged or their lines held the
 same text, and they keep the results of their last run. The merge of the reservation rank then
