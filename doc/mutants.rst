@@ -129,6 +129,60 @@ The operators are:
 A later draw only adds rows. A row leaves the count only with status ``no build`` or
 ``line gone``, and the next draw for its unit then adds a replacement of the same kind.
 
+Moved and gone lines
+====================
+
+When the RTL changes, we check the old text of every row against its file and line. A row whose
+statement is unchanged but now sits on another line, or in a file split off from its own, is
+pointed at the new place. Its old and new texts stay as they were, and its note gives the place it
+moved from. A row whose statement no longer exists as written gets the status ``line gone`` and a
+note that names what replaced it.
+
+The split of ``awl_ingress`` into sub-modules, the split of ``awl_tagpipe_decide``, the change to
+one reservation per waiter and the move of the data buffers into two-port RAM left eleven rows on
+other lines (``M01``, ``M02``, ``M05``, ``M06``, ``M12``, ``M13``, ``M15``, ``M16``, ``M25``,
+``M27`` and ``M30``). The loop of ``M27`` was part of the function ``index_of``, which
+``awl_ingress_accept`` and ``awl_ingress_answer`` now each hold, and the row points at the copy
+in ``awl_ingress_accept``, because that copy serves most of the uses of the original. Three rows
+lost their lines:
+
+* ``M11`` (``awl_data``, control), because the bank now takes fill writes through its RAM port
+  arbiter and ``o_fill_ok`` is computed from its grant,
+* ``M26`` (``awl_ingress``, control), because the answer registers moved into
+  ``awl_ingress_answer``, where the acknowledge is the output ``o_ans_ack``,
+* ``M29`` (``awl_ingress``, datapath), because the single reservation per pool, given to the
+  oldest waiter, was replaced by one reservation per waiter in ``awl_ingress_resv``.
+
+Their replacements are ``M31`` to ``M33``, drawn with seed 1. ``M31`` was drawn with the whole
+``awl_data`` testbench. ``M32`` and ``M33`` were drawn with the list of top-level tests of the
+first ``awl_ingress`` draw less ``arb_weights``, which was a listed known issue at the time of
+the draw, so its baseline run would have failed. That list holds the full-size seed of
+``reset_mid_traffic``, so both top-level configurations were built for these two rows.
+
+We then ran the eleven re-pointed and three new rows with ``JOBS=3``, after passing baselines of
+their tests. The results are:
+
+* ``M01``, ``M02``, ``M06``, ``M12``, ``M13``, ``M15``, ``M16``, ``M25``, ``M27`` and ``M30``
+  were killed by the tests they name,
+* ``M31`` was killed by the ``full``, ``small`` and ``small_macro`` configurations of the
+  ``awl_data`` testbench, each of which stopped before printing its summary, and now names
+  ``small``,
+* ``M32`` was killed by ``reset_mid_traffic``, ``random_traffic`` and ``p1_line_sleeper``, and
+  now names ``p1_line_sleeper``,
+* ``M05`` passed its test and was proved equivalent again on the changed ``awl_tagpipe.sv``,
+* ``M33`` passed all six tests of its list. Its line drives ``core_same`` for the maintenance
+  entries, and ``core_same`` is read only under ``core_class``, which holds only read and
+  write-back entries, so the mutant cannot change an output. The script's eqy set-up, run on it
+  alone, proved 1,232 of its 1,236 partitions and failed on the four that are bits 32 to 35 of
+  ``core_same`` itself, because eqy matches that net by name and cuts the design there. The row
+  stays ``survived`` until a proof with ``core_same`` left unmatched (``EQY_SETUP``) passes.
+
+The other 16 live rows were not run again. Their files were unchanged or their lines held the
+same text, and they keep the results of their last run. The merge of the reservation rank then
+moved the line of ``M25`` by one (184 to 185), and that row was not run at its new line. It also
+changed ``awl_tagpipe.sv``, so the recorded proof of ``M05`` no longer matches the file and the
+next ``make mutants`` proves it again.
+
 Running
 =======
 
