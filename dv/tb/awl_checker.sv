@@ -893,7 +893,7 @@ module awl_checker
       count_read(r, u_model.snap[r.seq].miss);
       if (status != STATUS_ERR) begin
         skip = (status == STATUS_POISON) ? mask_t'(8'hFF) : '0;
-        if (u_model.dont_care.exists(r.line)) skip |= u_model.dont_care[r.line];
+        skip |= u_model.snap[r.seq].dont_care;
         check_after_completion(r, data, skip);
       end
       u_model.snap.delete(r.seq);
