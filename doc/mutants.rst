@@ -92,7 +92,9 @@ testbench, and gave it the cheapest one that killed it. Most rows are killed by 
 configuration of their testbench. ``M04`` survives the ``formal_size`` and ``small``
 configurations of the tag pipeline testbench, which have 4 ways, and is killed by ``wide``, which
 has 16. A top-level row is killed within seconds, so its cost is the small top-level build, and
-it names one test, or for ``M28`` the two seeds of ``reset_mid_traffic``. The equivalent rows
+it names one test. ``M28`` names the four seeds of ``random_traffic``, because after the change to
+one reservation per waiting request ``reset_mid_traffic`` no longer kills it, while seeds 1 and 2 of
+``random_traffic`` stop it on the assertions of the line and set sleeper issue rules. The equivalent rows
 keep the tests they were drawn with.
 
 A line is control if it starts an ``if``, ``case`` or ``for``, steps a counter, or assigns or
