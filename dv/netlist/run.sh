@@ -26,7 +26,7 @@ for file in "${cells[@]}"; do
 done
 
 # The macro models close the synthesis file list, and the testbench needs the packages.
-mapfile -t macros < <(grep -E '^syn/ram/(fakeram|awl_fakeram_model)' syn/awl_syn.f)
+mapfile -t macros < <(grep -E '^syn/ram/(fakeram|fakeregfile|awl_fakeram_model|awl_fakeregfile_model)' syn/awl_syn.f)
 mapfile -t packages < <(grep -E '_pkg\.sv$' rtl/awl.f)
 ((${#macros[@]} > 0)) || fail "netlist checks: no macro models in syn/awl_syn.f"
 
