@@ -131,7 +131,9 @@ synth:
 # layout on a 24 GB machine, about 60,000 cells. A larger one stops after synthesis and is laid out
 # by its sub-modules, since AWL_TOP may name any module of the design. A cell count that cannot be
 # read also stops the layout. make pnr-synth-<module> runs only the synthesis and the size check.
-PNR_UNITS ?= awl_cfg awl_axi awl_stash awl_part awl_tagpipe awl_mshr awl_ingress awl_data
+# awl_data is laid out by its sub-modules, one bank standing for the four.
+PNR_DATA_MODULES := awl_data_bank awl_data_fill awl_data_store awl_data_rsp
+PNR_UNITS ?= awl_cfg awl_axi awl_stash awl_part awl_tagpipe awl_mshr awl_ingress $(PNR_DATA_MODULES)
 PNR_CORES ?= 2
 PNR_MAX_CELLS := 60000
 PNR_ARGS = DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(BUILD_DIR)/pnr/$*) \
