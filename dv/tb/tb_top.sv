@@ -317,11 +317,12 @@ module tb_top;
   );
 
   // INTERNAL PROBES
-  // A netlist keeps the ports of the units but not the names of the nets between them.
+  // A netlist keeps the ports of the units but not the names of the nets between them. Synthesis
+  // dissolves the small awl_mshr into the slice, and its two sub-modules keep escaped names.
 `ifdef AWL_NETLIST
   assign commit   = u_dut.u_tagpipe.o_commit;
-  assign trk_free = u_dut.u_mshr.o_trk_free;
-  assign wb_free  = u_dut.u_mshr.o_wb_free;
+  assign trk_free = u_dut.\u_mshr.u_trk .o_free;
+  assign wb_free  = u_dut.\u_mshr.u_wb .o_free;
 `else
   assign commit   = u_dut.commit;
   assign trk_free = u_dut.trk_free;
