@@ -46,7 +46,9 @@ AWL_MACROS = fakeram7_256x256 fakeram_256x128 fakeram_256x64 fakeram7_256x32 fak
 	fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(AWL_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(AWL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export MACRO_PLACE_HALO = 2 2
+# Channels between macros must take a clock buffer. With a 2 um halo the macro placer packed
+# the banks of awl_data_bank along one edge with gaps too narrow for any cell.
+export MACRO_PLACE_HALO = 7 7
 export GDS_ALLOW_EMPTY = fake.*
 
 # CORNERS
