@@ -81,8 +81,6 @@ module awl_data_fill
   logic [FILL_BUFS-1:0] rd_take;
 
   // LINE COPIES
-  logic [LINE_BITS-1:0] beat_line;
-  logic [LINE_BITS-1:0] beat_mask;
   logic [LINE_BITS-1:0] reader_line;
   logic pick_read;
 
@@ -124,42 +122,50 @@ module awl_data_fill
   );
 
   assign o_wr_bank = bank_r[wr_idx];
-  assign o_wr_row = row_r[wr_idx];
+  assign o_wr_row  = row_r[wr_idx];
 
   // LINE COPIES
   // Copy R serves the reader pick and copy B the bank writes, so each has its own read port and
-  // copy R keeps the picked line on its output until the reader is taken.
-  assign beat_line = {BEATS{i_r_data}};
-  assign beat_mask = i_r_beat ? {{BEAT_W{1'b1}}, {BEAT_W{1'b0}}} : {{BEAT_W{1'b0}}, {BEAT_W{1'b1}}};
+  // copy R keeps the picked line on its output until the reader is taken. Each copy is one RAM per
+  // beat, written by its beat's enable, because a per-bit write mask of the beat number would put
+  // the R beat flop on a net of a thousand pins.
   assign pick_read = !pick_valid_r && rd_any;
 
-  awl_ram_2p #(
-      .DEPTH(FILL_BUFS),
-      .WIDTH(LINE_BITS)
-  ) u_copy_reader (
-      .i_clk    (i_clk),
-      .i_rd_en  (pick_read),
-      .i_rd_addr(rd_idx),
-      .o_rd_data(reader_line),
-      .i_wr_en  (i_r_valid),
-      .i_wr_addr(i_r_id),
-      .i_wr_data(beat_line),
-      .i_wr_mask(beat_mask)
-  );
+  for (genvar beat = 0; beat < BEATS; beat++) begin : g_beat
+    logic beat_wr;
 
-  awl_ram_2p #(
-      .DEPTH(FILL_BUFS),
-      .WIDTH(LINE_BITS)
-  ) u_copy_bank (
-      .i_clk    (i_clk),
-      .i_rd_en  (o_wr_valid),
-      .i_rd_addr(wr_idx),
-      .o_rd_data(o_wr_data),
-      .i_wr_en  (i_r_valid),
-      .i_wr_addr(i_r_id),
-      .i_wr_data(beat_line),
-      .i_wr_mask(beat_mask)
-  );
+    assign beat_wr = i_r_valid && (i_r_beat == 1'(beat));
+
+    awl_ram_2p #(
+        .DEPTH(FILL_BUFS),
+        .WIDTH(BEAT_W),
+        .ALWAYS_MACROS(1'b1)
+    ) u_copy_reader (
+        .i_clk    (i_clk),
+        .i_rd_en  (pick_read),
+        .i_rd_addr(rd_idx),
+        .o_rd_data(reader_line[beat*BEAT_W+:BEAT_W]),
+        .i_wr_en  (beat_wr),
+        .i_wr_addr(i_r_id),
+        .i_wr_data(i_r_data),
+        .i_wr_mask('1)
+    );
+
+    awl_ram_2p #(
+        .DEPTH(FILL_BUFS),
+        .WIDTH(BEAT_W),
+        .ALWAYS_MACROS(1'b1)
+    ) u_copy_bank (
+        .i_clk    (i_clk),
+        .i_rd_en  (o_wr_valid),
+        .i_rd_addr(wr_idx),
+        .o_rd_data(o_wr_data[beat*BEAT_W+:BEAT_W]),
+        .i_wr_en  (beat_wr),
+        .i_wr_addr(i_r_id),
+        .i_wr_data(i_r_data),
+        .i_wr_mask('1)
+    );
+  end
 
   // READERS
   always_comb begin

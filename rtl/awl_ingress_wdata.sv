@@ -40,8 +40,6 @@ module awl_ingress_wdata
   // SLOT LINES
   logic [  SLOTS-1:0]                 full_r;
   logic                               full_rd_r;
-  logic [  ROW_W-1:0]                 row_wr_data;
-  logic [  ROW_W-1:0]                 row_wr_mask;
   logic [  ROW_W-1:0]                 row_rd_data;
   logic [  BEATS-1:0][    BEAT_W-1:0] rd_beat_data;
   logic [  BEATS-1:0][BEAT_BYTES-1:0] rd_beat_be;
@@ -95,23 +93,25 @@ module awl_ingress_wdata
   end
 
   // STORAGE
-  // Beat b of a slot is the half of its row at bit HALF_W * b, data below byte enables.
-  assign row_wr_data = {BEATS{i_wd_be, i_wd_data}};
-  assign row_wr_mask = beat_r ? {{HALF_W{1'b1}}, {HALF_W{1'b0}}} : {{HALF_W{1'b0}}, {HALF_W{1'b1}}};
-
-  awl_ram_2p #(
-      .DEPTH(ROWS),
-      .WIDTH(ROW_W)
-  ) u_lines (
-      .i_clk    (i_clk),
-      .i_rd_en  (i_rd_valid),
-      .i_rd_addr(read_index),
-      .o_rd_data(row_rd_data),
-      .i_wr_en  (fire),
-      .i_wr_addr(write_index),
-      .i_wr_data(row_wr_data),
-      .i_wr_mask(row_wr_mask)
-  );
+  // Beat b of a slot is the half of its row at bit HALF_W * b, data below byte enables. Each half
+  // is its own RAM, written by its beat's enable rather than by a write mask of the beat number,
+  // which would fan out to every bit.
+  for (genvar beat = 0; beat < BEATS; beat++) begin : g_beat
+    awl_ram_2p #(
+        .DEPTH(ROWS),
+        .WIDTH(HALF_W),
+        .ALWAYS_MACROS(1'b1)
+    ) u_lines (
+        .i_clk    (i_clk),
+        .i_rd_en  (i_rd_valid),
+        .i_rd_addr(read_index),
+        .o_rd_data(row_rd_data[beat*HALF_W+:HALF_W]),
+        .i_wr_en  (fire && (beat_r == 1'(beat))),
+        .i_wr_addr(write_index),
+        .i_wr_data({i_wd_be, i_wd_data}),
+        .i_wr_mask('1)
+    );
+  end
 
   always_ff @(posedge i_clk) begin
     if (i_req_push) begin

@@ -1,7 +1,10 @@
 // Two-port RAM with a per-bit write mask, behavioural model.
 module awl_ram_2p #(
     parameter int DEPTH = 32,
-    parameter int WIDTH = 288
+    parameter int WIDTH = 288,
+    // verilator lint_off UNUSEDPARAM
+    parameter bit ALWAYS_MACROS = 1'b0  // read by the synthesis wrapper only
+    // verilator lint_on UNUSEDPARAM
 ) (
     input  logic                     i_clk,
     input  logic                     i_rd_en,

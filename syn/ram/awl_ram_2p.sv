@@ -1,7 +1,8 @@
 // Two-port RAM tiled onto the ASAP7 fakeregfile macros.
 module awl_ram_2p #(
     parameter int DEPTH = 32,
-    parameter int WIDTH = 288
+    parameter int WIDTH = 288,
+    parameter bit ALWAYS_MACROS = 1'b0  // macros even at 4,096 bits or less
 ) (
     input  logic                     i_clk,
     input  logic                     i_rd_en,
@@ -44,7 +45,7 @@ module awl_ram_2p #(
 
   logic [WIDTH-1:0] rd_data_r;
 
-  if ((DEPTH * WIDTH) <= FLOP_LIMIT_BITS) begin : g_flops
+  if (!ALWAYS_MACROS && ((DEPTH * WIDTH) <= FLOP_LIMIT_BITS)) begin : g_flops
 
     // FLOP ARRAY
     logic [WIDTH-1:0] storage_r[DEPTH];
