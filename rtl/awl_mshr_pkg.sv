@@ -1,6 +1,8 @@
 // States and widths of the line trackers and write-back entries.
 package awl_mshr_pkg;
 
+  import awl_pkg::*;
+
   // Forwards in flight to one entry sit in one data bank queue and the forward FIFO, so they stay
   // well below this count's range.
   localparam int FWD_CNT_W = 5;
@@ -26,5 +28,15 @@ package awl_mshr_pkg;
     ENTRY_ISSUED     = 3'd3,  // AW sent, B awaited
     ENTRY_DRAINING   = 3'd4   // B arrived, forwards still to be read
   } entry_state_e;
+
+  // Tracker fields read only by index, one row per tracker in the payload RAM. A merge writes one
+  // reader slot under the write mask.
+  typedef struct packed {
+    logic [LINE_W-1:0]         line;
+    logic [SET_IDX_W-1:0]      set;
+    logic [WAY_IDX_W-1:0]      way;
+    logic                      has_way;
+    reader_t [MAX_READERS-1:0] reader;
+  } trk_payload_t;
 
 endpackage

@@ -60,27 +60,41 @@ module awl_mshr_trk
   localparam int READER_W = $clog2(MAX_READERS);
   localparam logic [RDR_CNT_W-1:0] FULL_COUNT = RDR_CNT_W'(MAX_READERS);
   localparam logic [MAX_WAYS-1:0] WAY_MASK = MAX_WAYS'((64'd1 << WAYS) - 64'd1);
+  localparam int PAYLOAD_W = $bits(trk_payload_t);
 
   // TRACKER STATE
   trk_state_e                                  state_r                     [TRACKERS];
   trk_state_e                                  state_nxt                   [TRACKERS];
-  logic       [   TRACKERS-1:0][RDR_CNT_W-1:0] count_r;  // readers, 1 to 4
-  logic       [   TRACKERS-1:0][RDR_CNT_W-1:0] count_nxt;
-  logic       [     LINE_W-1:0]                line_r                      [TRACKERS];
-  logic       [      SET_W-1:0]                set_r                       [TRACKERS];
-  logic       [  WAY_IDX_W-1:0]                way_r                       [TRACKERS];
-  logic       [   TRACKERS-1:0]                has_way_r;
-  logic       [      PID_W-1:0]                pid_r                       [TRACKERS];
-  logic       [   WB_IDX_W-1:0]                wait_r                      [TRACKERS];
-  logic       [   TRACKERS-1:0]                err_r;
-  reader_t    [MAX_READERS-1:0]                reader_r                    [TRACKERS];
+  logic         [ TRACKERS-1:0][RDR_CNT_W-1:0] count_r;  // readers, 1 to 4
+  logic         [ TRACKERS-1:0][RDR_CNT_W-1:0] count_nxt;
+  logic         [   LINE_W-1:0]                line_r                      [TRACKERS];
+  logic         [    SET_W-1:0]                set_r                       [TRACKERS];
+  logic         [WAY_IDX_W-1:0]                way_r                       [TRACKERS];
+  logic         [ TRACKERS-1:0]                has_way_r;
+  logic         [    PID_W-1:0]                pid_r                       [TRACKERS];
+  logic         [ WB_IDX_W-1:0]                wait_r                      [TRACKERS];
+  logic         [ TRACKERS-1:0]                err_r;
+
+  // PAYLOAD RAM
+  logic                                        payload_wr_en;
+  logic         [   PICK_W-1:0]                payload_wr_idx;
+  trk_payload_t                                payload_wr;
+  trk_payload_t                                payload_mask;
+  trk_payload_t                                payload_rd;
+  logic         [ READER_W-1:0]                merge_slot;
+  reader_t                                     new_reader;
+
+  // LINE READ PORT
+  logic                                        err_read;
+  logic         [   PICK_W-1:0]                line_rd_idx;
+  logic         [   LINE_W-1:0]                line_rd;
 
   // STATE VECTORS
-  logic       [   TRACKERS-1:0]                open;
-  logic       [   TRACKERS-1:0]                mergeable;
-  logic       [   TRACKERS-1:0]                ar_pend;
-  logic       [   TRACKERS-1:0]                sealed_wait;
-  logic       [   TRACKERS-1:0]                err_pend;
+  logic         [ TRACKERS-1:0]                open;
+  logic         [ TRACKERS-1:0]                mergeable;
+  logic         [ TRACKERS-1:0]                ar_pend;
+  logic         [ TRACKERS-1:0]                sealed_wait;
+  logic         [ TRACKERS-1:0]                err_pend;
 
   // EVENTS PER TRACKER
   logic                                        commit_live;
@@ -88,44 +102,47 @@ module awl_mshr_trk
   logic                                        alloc_wait;
   logic                                        merge;
   logic                                        err_commit;
-  logic       [   TRACKERS-1:0]                hit_alloc;
-  logic       [   TRACKERS-1:0]                hit_merge;
-  logic       [   TRACKERS-1:0]                hit_fill_done;
-  logic       [   TRACKERS-1:0]                hit_closed;
-  logic       [   TRACKERS-1:0]                hit_err_commit;
-  logic       [   TRACKERS-1:0]                wait_over;
-  logic       [   TRACKERS-1:0]                close;
+  logic         [ TRACKERS-1:0]                hit_alloc;
+  logic         [ TRACKERS-1:0]                hit_merge;
+  logic         [ TRACKERS-1:0]                hit_fill_done;
+  logic         [ TRACKERS-1:0]                hit_closed;
+  logic         [ TRACKERS-1:0]                hit_err_commit;
+  logic         [ TRACKERS-1:0]                wait_over;
+  logic         [ TRACKERS-1:0]                close;
 
   // SEARCH
-  logic       [   TRACKERS-1:0]                lk_match;
-  logic       [  TRK_IDX_W-1:0]                lk_idx;
-  logic       [   MAX_WAYS-1:0]                lk_held;
+  logic         [ TRACKERS-1:0]                lk_match;
+  logic         [TRK_IDX_W-1:0]                lk_idx;
+  logic         [ MAX_WAYS-1:0]                lk_held;
   logic                                        lk_hit_r;
-  logic       [  TRK_IDX_W-1:0]                lk_idx_r;
+  logic         [TRK_IDX_W-1:0]                lk_idx_r;
   logic                                        lk_mergeable_r;
-  logic       [   MAX_WAYS-1:0]                lk_held_r;
+  logic         [ MAX_WAYS-1:0]                lk_held_r;
 
   // AR REGISTER
   logic                                        ar_pick_valid;
-  logic       [     PICK_W-1:0]                ar_pick_idx;
+  logic         [   PICK_W-1:0]                ar_pick_idx;
+  logic                                        ar_open;
   logic                                        ar_load;
   logic                                        ar_fire;
   logic                                        ar_valid_r;
-  logic       [  TRK_IDX_W-1:0]                ar_trk_r;
-  logic       [     LINE_W-1:0]                ar_line_r;
+  logic         [TRK_IDX_W-1:0]                ar_trk_r;
+  logic         [   LINE_W-1:0]                ar_line_r;
 
   // FILL COMMAND REGISTER
   logic                                        fill_pick_valid;
-  logic       [     PICK_W-1:0]                fill_pick_idx;
+  logic         [   PICK_W-1:0]                fill_pick_idx;
   logic                                        fill_load;
   logic                                        fill_fire;
   logic                                        fill_valid_r;
-  fill_cmd_t                                   fill_r;
-  fill_cmd_t                                   fill_next;
+  logic         [   PICK_W-1:0]                fill_trk_r;
+  logic         [RDR_CNT_W-1:0]                fill_count_r;
+  logic                                        fill_err_r;
 
   // INVALIDATE REGISTER
   logic                                        in_pick_valid;
-  logic       [     PICK_W-1:0]                in_pick_idx;
+  logic         [   PICK_W-1:0]                in_pick_idx;
+  logic                                        in_open;
   logic                                        in_load;
   logic                                        in_fire;
   logic                                        in_valid_r;
@@ -134,8 +151,7 @@ module awl_mshr_trk
 
   // ERROR REPORT AND CLOSE EVENT
   logic                                        rd_err_r;
-  logic       [     LINE_W-1:0]                rd_err_line_r;
-  logic       [     LINE_W-1:0]                fill_done_line;
+  logic         [   LINE_W-1:0]                rd_err_line_r;
   logic                                        evt_close_r;
 
   // COMMIT DECODE
@@ -275,22 +291,77 @@ module awl_mshr_trk
   always_ff @(posedge i_clk) begin
     for (int t = 0; t < TRACKERS; t++) begin
       if (hit_alloc[t]) begin
-        line_r[t]      <= i_commit.op.line;
-        set_r[t]       <= i_commit.set[SET_W-1:0];
-        way_r[t]       <= i_commit.way;
-        has_way_r[t]   <= i_commit.trk_has_way;
-        pid_r[t]       <= i_commit.op.pid;
-        wait_r[t]      <= i_commit.wb_ref;
-        reader_r[t][0] <= '{src: i_commit.op.src, rtag: i_commit.op.rtag};
-      end
-      if (hit_merge[t]) begin
-        reader_r[t][count_r[t][READER_W-1:0]] <= '{src: i_commit.op.src, rtag: i_commit.op.rtag};
+        line_r[t]    <= i_commit.op.line;
+        set_r[t]     <= i_commit.set[SET_W-1:0];
+        way_r[t]     <= i_commit.way;
+        has_way_r[t] <= i_commit.trk_has_way;
+        pid_r[t]     <= i_commit.op.pid;
+        wait_r[t]    <= i_commit.wb_ref;
       end
       if (hit_fill_done[t]) begin
         err_r[t] <= i_fill_done_err;
       end
     end
   end
+
+  // PAYLOAD
+  // An allocation writes the whole row with its reader in every slot, and a merge writes only the
+  // slot after the last reader. A tracker is never read for its fill in the cycle it is written,
+  // because a merge into a sealed tracker is returned at P4.
+  assign new_reader = '{src: i_commit.op.src, rtag: i_commit.op.rtag};
+  assign payload_wr_en = alloc || merge;
+  assign payload_wr_idx = i_commit.trk[PICK_W-1:0];
+  assign merge_slot = count_r[payload_wr_idx][READER_W-1:0];
+
+  always_comb begin
+    payload_wr         = '0;
+    payload_wr.line    = i_commit.op.line;
+    payload_wr.set     = SET_IDX_W'(i_commit.set[SET_W-1:0]);
+    payload_wr.way     = i_commit.way;
+    payload_wr.has_way = i_commit.trk_has_way;
+    payload_wr.reader  = {MAX_READERS{new_reader}};
+
+    payload_mask       = '1;
+    if (!alloc) begin
+      payload_mask                    = '0;
+      payload_mask.reader[merge_slot] = '1;
+    end
+  end
+
+  awl_ram_2p #(
+      .DEPTH(TRACKERS),
+      .WIDTH(PAYLOAD_W)
+  ) u_payload (
+      .i_clk    (i_clk),
+      .i_rd_en  (fill_load),
+      .i_rd_addr(fill_pick_idx),
+      .o_rd_data(payload_rd),
+      .i_wr_en  (payload_wr_en),
+      .i_wr_addr(payload_wr_idx),
+      .i_wr_data(payload_wr),
+      .i_wr_mask(payload_mask)
+  );
+
+  // LINE READ PORT
+  // AR, the invalidate and the read error report share one read of the line flops. The error report
+  // goes first because it is due in the next cycle, then the rare invalidate, then AR.
+  assign err_read = i_fill_done_valid && i_fill_done_err;
+  assign in_open  = !in_valid_r || i_in_ready;
+  assign in_load  = in_pick_valid && in_open && !err_read;
+  assign ar_open  = !ar_valid_r || i_ar_ready;
+  assign ar_load  = ar_pick_valid && ar_open && !err_read && !in_load;
+
+  always_comb begin
+    if (err_read) begin
+      line_rd_idx = i_fill_done_trk[PICK_W-1:0];
+    end else if (in_load) begin
+      line_rd_idx = in_pick_idx;
+    end else begin
+      line_rd_idx = ar_pick_idx;
+    end
+  end
+
+  assign line_rd = line_r[line_rd_idx];
 
   // SEARCH
   always_comb begin
@@ -339,20 +410,19 @@ module awl_mshr_trk
   );
 
   assign ar_fire = ar_valid_r && i_ar_ready;
-  assign ar_load = ar_pick_valid && (!ar_valid_r || i_ar_ready);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ar_valid_r <= 1'b0;
-    end else if (!ar_valid_r || i_ar_ready) begin
-      ar_valid_r <= ar_pick_valid;
+    end else if (ar_open) begin
+      ar_valid_r <= ar_load;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (ar_load) begin
       ar_trk_r  <= TRK_IDX_W'(ar_pick_idx);
-      ar_line_r <= line_r[ar_pick_idx];
+      ar_line_r <= line_rd;
     end
   end
 
@@ -362,7 +432,8 @@ module awl_mshr_trk
 
   // FILL COMMAND
   // A tracker is picked no earlier than the cycle after it sealed, so a reader merged in the
-  // sealing cycle is already in its list.
+  // sealing cycle is already in its list. The payload RAM is read in the cycle of the pick and
+  // holds its output until the next pick, which waits until the command is taken.
   awl_mshr_pick #(
       .N(TRACKERS)
   ) u_fill_pick (
@@ -377,19 +448,6 @@ module awl_mshr_trk
   assign fill_fire = fill_valid_r && i_fill_ready;
   assign fill_load = fill_pick_valid && (!fill_valid_r || i_fill_ready);
 
-  always_comb begin
-    fill_next         = '0;
-    fill_next.trk     = TRK_IDX_W'(fill_pick_idx);
-    fill_next.buf_id  = fill_next.trk[AXI_ID_W-1:0];
-    fill_next.line    = line_r[fill_pick_idx];
-    fill_next.set     = SET_IDX_W'(set_r[fill_pick_idx]);
-    fill_next.way     = way_r[fill_pick_idx];
-    fill_next.has_way = has_way_r[fill_pick_idx];
-    fill_next.readers = count_r[fill_pick_idx];
-    fill_next.reader  = reader_r[fill_pick_idx];
-    fill_next.err     = err_r[fill_pick_idx];
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fill_valid_r <= 1'b0;
@@ -400,12 +458,26 @@ module awl_mshr_trk
 
   always_ff @(posedge i_clk) begin
     if (fill_load) begin
-      fill_r <= fill_next;
+      fill_trk_r   <= fill_pick_idx;
+      fill_count_r <= count_r[fill_pick_idx];
+      fill_err_r   <= err_r[fill_pick_idx];
     end
   end
 
+  always_comb begin
+    o_fill         = '0;
+    o_fill.trk     = TRK_IDX_W'(fill_trk_r);
+    o_fill.buf_id  = o_fill.trk[AXI_ID_W-1:0];
+    o_fill.line    = payload_rd.line;
+    o_fill.set     = payload_rd.set;
+    o_fill.way     = payload_rd.way;
+    o_fill.has_way = payload_rd.has_way;
+    o_fill.readers = fill_count_r;
+    o_fill.reader  = payload_rd.reader;
+    o_fill.err     = fill_err_r;
+  end
+
   assign o_fill_valid = fill_valid_r;
-  assign o_fill       = fill_r;
 
   // INVALIDATE OF A FAILED FILL
   awl_mshr_pick #(
@@ -420,13 +492,12 @@ module awl_mshr_trk
   );
 
   assign in_fire = in_valid_r && i_in_ready;
-  assign in_load = in_pick_valid && (!in_valid_r || i_in_ready);
 
   always_comb begin
     in_op_next      = '0;
     in_op_next.cls  = CLS_IN;
     in_op_next.op   = OP_FILL_ERR;
-    in_op_next.line = line_r[in_pick_idx];
+    in_op_next.line = line_rd;
     in_op_next.pid  = pid_r[in_pick_idx];
     in_op_next.way  = way_r[in_pick_idx];
     in_op_next.trk  = TRK_IDX_W'(in_pick_idx);
@@ -435,8 +506,8 @@ module awl_mshr_trk
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_valid_r <= 1'b0;
-    end else if (!in_valid_r || i_in_ready) begin
-      in_valid_r <= in_pick_valid;
+    end else if (in_open) begin
+      in_valid_r <= in_load;
     end
   end
 
@@ -450,26 +521,17 @@ module awl_mshr_trk
   assign o_in_op    = in_op_r;
 
   // READ ERROR REPORT
-  always_comb begin
-    fill_done_line = '0;
-    for (int t = 0; t < TRACKERS; t++) begin
-      if (i_fill_done_trk == TRK_IDX_W'(t)) begin
-        fill_done_line = fill_done_line | line_r[t];
-      end
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_err_r <= 1'b0;
     end else begin
-      rd_err_r <= i_fill_done_valid && i_fill_done_err;
+      rd_err_r <= err_read;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_fill_done_valid) begin
-      rd_err_line_r <= fill_done_line;
+    if (err_read) begin
+      rd_err_line_r <= line_rd;
     end
   end
 
@@ -563,6 +625,13 @@ module awl_mshr_trk
   assert property (p_invalidate_matches)
   else
     $error("awl_mshr_trk: invalidate for tracker %0d carries another line or way", i_commit.op.trk);
+
+  property p_payload_read_not_written;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (fill_load && payload_wr_en) |-> (fill_pick_idx != payload_wr_idx);
+  endproperty
+  assert property (p_payload_read_not_written)
+  else $error("awl_mshr_trk: fill read of tracker %0d in the cycle it is written", fill_pick_idx);
 
   property p_ar_stable;
     @(posedge i_clk) disable iff (!i_rst_n) (o_ar_valid && !i_ar_ready) |=> (o_ar_valid && $stable(

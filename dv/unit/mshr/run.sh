@@ -15,7 +15,8 @@ shift || true
 selected=" $* "
 seed=${SEED:-1}
 
-sources="rtl/awl_pkg.sv rtl/awl_mshr_pkg.sv rtl/prim/awl_fifo.sv rtl/prim/awl_rr_arb.sv rtl/awl_mshr_pick.sv
+sources="rtl/awl_pkg.sv rtl/awl_mshr_pkg.sv rtl/prim/awl_fifo.sv rtl/prim/awl_rr_arb.sv rtl/prim/awl_ram_2p.sv
+  rtl/awl_mshr_pick.sv
   rtl/awl_mshr_trk.sv rtl/awl_mshr_wb.sv rtl/awl_mshr.sv dv/unit/mshr/awl_mshr_tb.sv"
 
 passed=0
