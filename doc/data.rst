@@ -464,10 +464,17 @@ Organisation
      - one line, beat ``b`` at bits ``288b`` up (data, then byte enables), row = slot
      - one write-data beat per cycle, masked to its half
      - slot read, one line per cycle
+   * - tracker payload (``awl_mshr_trk``)
+     - one ``TRACKERS`` x 114 array
+     - one tracker: line, set, way, way flag and four readers, row = tracker
+     - an allocation (whole row) or a merge (one reader slot, masked) per cycle
+     - the fill command, one tracker per cycle
 
 On ``fakeregfile_32x46`` this is 12 macros per fill copy, 7 per line store array and 13 per
 write-data buffer, 64 macros in all. If the wrapper tiles onto ``fakeregfile_64x64`` instead it is
-8, 5 and 9, 44 in all. The choice is the wrapper's.
+8, 5 and 9, 44 in all. The choice is the wrapper's. The tracker payload at 64 trackers takes two
+``fakeregfile_64x64`` macros. The tracker unit note gives the reasons for the split between the
+payload RAM and the tracker flops.
 
 The present and poison bits of the line store, the error flags, readers and rows of the fill
 buffers, and the full-line flags of the write-data slots stay in flops. They are read in parallel

@@ -10,10 +10,12 @@ here. Port behaviour is fixed in the slice interface document (sections "Where r
 "Memory port", "Errors", "Reservation and return", "Commit record" and "Trackers, write-back
 entries and memory"). This note covers how the unit is built and the timing that it adds.
 
-Every field is held in flops, because the searches compare every tracker and entry in one cycle.
-The reader lists (four readers of 14 bits per tracker) are in flops as well. A merge writes one
-reader while a fill command reads all four of another tracker in the same cycle, which a one-port
-RAM without a write mask cannot serve.
+The fields that the searches and the tracker states use in every cycle are held in flops: the line
+address, set, way, state, reader count, write-back reference and error flag of each tracker, and
+every field of the write-back entries. The partition of each tracker stays in flops as well, for
+the invalidate. The fields that only the fill command reads, one tracker at a time, sit in the
+payload RAM, one ``awl_ram_2p`` row per tracker: the four readers of 14 bits and a copy of the
+line, set and way.
 
 Trackers
 ========
@@ -97,6 +99,25 @@ this cycle or earlier) and its count after this cycle's changes is zero, unless 
 commits in that cycle. ``o_lk_wb_fwd_ok`` is set for a full-line entry in ``ENTRY_DATA_WAIT`` to
 ``ENTRY_ISSUED``. A write-around entry never forwards.
 
+Payload RAM
+===========
+
+The payload RAM has ``TRACKERS`` rows of ``trk_payload_t`` (line, set, way, way flag and four
+readers, 114 bits). At 64 trackers the synthesis wrapper puts it on two ``fakeregfile_64x64``
+macros. At 4,096 bits or less, as in the smaller test sizes, the wrapper keeps it in flops.
+
+- An allocation writes the whole row, with its reader copied into every slot. A merge writes only
+  the slot after the last reader, under the write mask. There is one commit per cycle, so the one
+  write port is enough.
+- The fill command is the only reader. The tracker picked for the command is read in the cycle of
+  the pick, and the command register holds only the tracker, reader count and error flag. The
+  line, set, way and readers of ``o_fill`` come straight from the RAM output, which holds until
+  the next read. The next pick waits until the command is taken, so the command is stable while it
+  is stalled and one command can still be issued per cycle.
+- A merge into a tracker is never written in the cycle that the tracker is read, because it is
+  sealed then and a merge into a sealed tracker is returned at P4. ``p_payload_read_not_written``
+  checks this, because a read of the row being written returns the old contents.
+
 Timing
 ======
 
@@ -143,6 +164,11 @@ taken, so each can issue one request per cycle. The tracker is picked by a two-l
 (``awl_mshr_pick``): groups of eight trackers, a round-robin pointer among the groups and one
 within each group. A waiting tracker is picked within ``8 * ceil(TRACKERS / 8)`` picks.
 
+AR, the invalidate and the read error report take the line address from the flops through one
+shared 64-to-1 read. The error report takes it first, since it is due in the next
+cycle, then the invalidate, then AR. AR loses a cycle only when a failed fill is reported or an
+invalidate is loaded, which happens only after read errors.
+
 AW requests are served in the order in which the entries' data became ready, from a FIFO of entry
 numbers, so ``o_aw_*`` comes straight from the FIFO head.
 
@@ -181,6 +207,8 @@ Assertions
    * - ``p_fill_expected``, ``p_close_expected``, ``p_invalidate_expected``,
        ``p_ready_expected``
      - fill done, close, ``OP_FILL_ERR`` commit and data ready arrive only in the matching state
+   * - ``p_payload_read_not_written``
+     - no fill command reads the payload row written in the same cycle
    * - ``p_ar_stable``, ``p_fill_stable``, ``p_in_stable``, ``p_aw_stable``
      - requests hold while valid and not ready
 
@@ -197,11 +225,44 @@ Files
    * - ``awl_mshr_pkg.sv``
      - state encodings and the forward count width
    * - ``awl_mshr_trk.sv``
-     - trackers, tracker and held-way search, AR, fill and invalidate registers
+     - trackers, payload RAM, tracker and held-way search, AR, fill and invalidate registers
    * - ``awl_mshr_wb.sv``
      - write-back entries, entry search, AW queue
    * - ``awl_mshr_pick.sv``
      - two-level round-robin pick
+
+Size
+====
+
+At 256 sets ``awl_mshr_trk`` was most of the unit, and most of it was not the search. Plain Yosys
+runs of variants of it (``synth -flatten`` to generic gates at ``SETS=256``, outside the make
+targets) gave 68,031 cells for the unit as it was, 55,776 with the reader lists left out, and
+35,463 with the organisation below. The rest of the difference was the four 64-to-1 reads of the
+line address (AR, fill command, invalidate, read error report) and the read of the fill fields,
+which with the per-tracker write enables of the reader lists outweighed the line compare itself.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module at 256 sets
+     - Before, cells
+     - Before, flops
+     - Now, cells
+     - Now, flops
+   * - ``awl_mshr``
+     - 81,482
+     - not recorded
+     - 46,229
+     - 6,084
+   * - ``awl_mshr_trk``
+     - 72,190
+     - 8,705
+     - 40,158
+     - 5,125
+
+The figures are from ``make pnr-synth-awl_mshr`` and ``make pnr-synth-awl_mshr_trk`` (ASAP7, flat,
+before placement). The two ``fakeregfile_64x64`` macros of the payload RAM are counted as two
+cells.
 
 Unit testbench
 ==============
