@@ -296,21 +296,53 @@ unit must ignore.
    * - ``reset_mid``
      - reset after 500 cycles of traffic, then an allocation in the first cycle after it
 
-Results of ``dv/unit/mshr/run.sh``:
+The same script builds ``awl_mshr_pick_tb`` for 64 and 20 requesters (configurations ``pick``
+and ``pick_odd``). It drives random requests and advances into ``awl_mshr_pick`` and checks every
+pick against a model of the two-level order. In its two tests with waiting requests a request
+stays until it is picked, and the testbench fails when one is passed over more than
+``8 * ceil(N / 8)`` times. The longest wait seen was 63 picks at 64 requesters and 23 at 20,
+one below the bound.
 
 .. list-table::
    :header-rows: 1
 
-   * - Size (sets, ways, trackers, entries)
-     - Result
-   * - 2048, 16, 64, 16
-     - 7 passed, 0 failed
-   * - 256, 8, 20, 6
-     - 7 passed, 0 failed
-   * - 4, 4, 4, 4
-     - 7 passed, 0 failed
+   * - Test
+     - Case
+   * - ``random_requests``
+     - 20,000 cycles, each requester asserted in 30% of cycles, advance in 60%
+   * - ``sparse_requests``
+     - as above with 3% requests and 80% advances
+   * - ``waiting_requests``
+     - requests held until picked, 2% new requests per idle requester and cycle, advance in 70%
+   * - ``crowded_requests``
+     - requests held until picked, 20% new requests, advance in 30%
 
-The 256-set size also passed on seeds 2 to 9 (``+seed=N``). Six one-line faults, applied by hand
-to copies of the RTL, were each caught by a test or an assertion. The unit lints clean alone with
-Verilator ``-Wall`` and slang at all three sizes, and Yosys reads it with no latch, undriven net
-or ``check`` problem. It has not been synthesized or timed, and it has not run in the slice.
+Results of ``dv/unit/mshr/run.sh`` (seed 1, ``COVERAGE=0``) on the RTL with the payload RAM:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Configuration
+     - Size (sets, ways, trackers, entries)
+     - Result
+   * - ``full``
+     - 2048, 16, 64, 16
+     - 7 passed, 0 failed
+   * - ``odd``
+     - 256, 8, 20, 6
+     - 7 passed, 0 failed
+   * - ``formal``
+     - 4, 4, 4, 4
+     - 7 passed, 0 failed
+   * - ``pick``
+     - 64 requesters
+     - 4 passed, 0 failed
+   * - ``pick_odd``
+     - 20 requesters
+     - 4 passed, 0 failed
+
+The tracker testbench reads the fill command at the unit port, so it checks the payload RAM's
+hold and masked writes through every fill. With 64 and 20 trackers the behavioural
+``awl_ram_2p`` is used, so the macro tiling of the synthesis wrapper is not simulated here. Seeds
+2 to 9 were run only before the payload RAM. ``make lint`` passes with the payload RAM, and the
+unit's synthesis figures are in section "Size" above.
