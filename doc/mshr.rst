@@ -267,8 +267,8 @@ cells.
 Unit testbench
 ==============
 
-``dv/unit/mshr/run.sh`` builds ``awl_mshr_tb`` with Verilator at three sizes and runs seven tests
-on a fixed seed. The testbench plays the tag pipeline, ``awl_axi`` and ``awl_data`` from a
+``dv/unit/mshr/run.sh`` builds ``awl_mshr_tb`` with Verilator in four configurations and runs seven
+tests on a fixed seed. The testbench plays the tag pipeline, ``awl_axi`` and ``awl_data`` from a
 behavioural model of the trackers and entries. It checks every registered output in every cycle,
 the search results, every presented request and every fill command field, and it drains all work
 at the end of each test. Commits that are returned or not valid carry random fields, which the
@@ -334,6 +334,9 @@ Results of ``dv/unit/mshr/run.sh`` (seed 1, ``COVERAGE=0``) on the RTL with the 
    * - ``formal``
      - 4, 4, 4, 4
      - 7 passed, 0 failed
+   * - ``pnr_macro``
+     - 256, 16, 64, 16, synthesis wrapper on the macro models
+     - 7 passed, 0 failed
    * - ``pick``
      - 64 requesters
      - 4 passed, 0 failed
@@ -342,7 +345,15 @@ Results of ``dv/unit/mshr/run.sh`` (seed 1, ``COVERAGE=0``) on the RTL with the 
      - 4 passed, 0 failed
 
 The tracker testbench reads the fill command at the unit port, so it checks the payload RAM's
-hold and masked writes through every fill. With 64 and 20 trackers the behavioural
-``awl_ram_2p`` is used, so the macro tiling of the synthesis wrapper is not simulated here. Seeds
-2 to 9 were run only before the payload RAM. ``make lint`` passes with the payload RAM, and the
-unit's synthesis figures are in section "Size" above.
+output hold and masked writes through every fill. ``pnr_macro`` builds it at the layout size with
+the synthesis copy of ``awl_ram_2p`` on the ``fakeregfile`` models, so the payload RAM runs on two
+``fakeregfile_64x64`` models there. The other sizes use the behavioural wrapper. Seeds 2 to 9 were
+run only before the payload RAM. ``make lint`` and ``make elab`` pass with the payload RAM,
+and the unit's synthesis figures are in section "Size" above.
+
+With the payload RAM, the top-level tests that exercise the trackers passed at seed 1 with
+``COVERAGE=0`` (``dv/run_tests.sh smoke_paths random_traffic corner_wb_read_race
+corner_read_wb_buffer corner_fill_interleave axi_errors reset_mid_traffic cex_late_forward
+perf_read_hits perf_stream_miss perf_isolation``, 17 runs). The performance tests measured the
+same rates as before: 0.500 lines per cycle in ``perf_read_hits``, 0.444 in ``perf_stream_miss``
+and a ratio of 1.0000 in ``perf_isolation`` (targets 0.45, 0.40 and 0.95). The other top-level tests were not run on this RTL.

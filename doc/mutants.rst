@@ -185,6 +185,21 @@ moved the line of ``M25`` by one (184 to 185), and that row was not run at its n
 changed ``awl_tagpipe.sv``, so the recorded proof of ``M05`` no longer matches the file and the
 next ``make mutants`` proves it again.
 
+The move of the tracker reader lists into a payload RAM moved ``M07`` and ``M10`` in
+``awl_mshr_trk.sv`` (lines 211 and 268 to 227 and 284) and took the line of ``M09`` (``awl_mshr``,
+datapath), because the invalidate now takes its line from the line read that it shares with AR
+and the read error report (``line_rd``). Its replacement ``M34`` was drawn with seed 1 and the
+whole ``awl_mshr`` testbench. It fell on the advance of the member pointers in
+``awl_mshr_pick.sv``, which changes only the pick order, so the tracker testbench, which checks
+that every pick is legal but not which one is made, passed it in all four of its configurations.
+The pick testbench (``pick`` and ``pick_odd``) was added for the pick order and its wait bound,
+which the tracker unit note states, and it killed the row. ``M34`` now names ``pick``.
+
+We ran ``python3 scripts/mutants.py run --rows M07 M09 M10 M34 --jobs 1``, after passing baselines
+of their tests. ``M07`` and ``M10`` were killed by ``unit/mshr/formal``, ``M34`` by ``pick`` and
+``pick_odd``, and ``M09`` was skipped as gone. ``M34`` was not run again under the name of
+``pick`` alone.
+
 Running
 =======
 
