@@ -237,9 +237,9 @@ Size
 At 256 sets ``awl_mshr_trk`` was most of the unit, and most of it was not the search. Plain Yosys
 runs of variants of it (``synth -flatten`` to generic gates at ``SETS=256``, outside the make
 targets) gave 68,031 cells for the unit as it was, 55,776 with the reader lists left out, and
-35,463 with the organisation below. The rest of the difference was the four 64-to-1 reads of the
-line address (AR, fill command, invalidate, read error report) and the read of the fill fields,
-which with the per-tracker write enables of the reader lists outweighed the line compare itself.
+35,463 with the payload RAM. We put most of the remaining difference down to the reads by tracker
+index, four 64-to-1 reads of the line address (AR, fill command, invalidate, read error report)
+and one of the fill fields, which together were larger than the line compare of the search.
 
 .. list-table::
    :header-rows: 1
@@ -261,8 +261,8 @@ which with the per-tracker write enables of the reader lists outweighed the line
      - 5,125
 
 The figures are from ``make pnr-synth-awl_mshr`` and ``make pnr-synth-awl_mshr_trk`` (ASAP7, flat,
-before placement). The two ``fakeregfile_64x64`` macros of the payload RAM are counted as two
-cells.
+before placement), before and after the payload RAM. The two ``fakeregfile_64x64`` macros of the
+payload RAM are counted as two cells. ``awl_mshr`` has not been laid out.
 
 Unit testbench
 ==============

@@ -197,8 +197,8 @@ which the tracker unit note states, and it killed the row. ``M34`` now names ``p
 
 We ran ``python3 scripts/mutants.py run --rows M07 M09 M10 M34 --jobs 1``, after passing baselines
 of their tests. ``M07`` and ``M10`` were killed by ``unit/mshr/formal``, ``M34`` by ``pick`` and
-``pick_odd``, and ``M09`` was skipped as gone. ``M34`` was not run again under the name of
-``pick`` alone.
+``pick_odd``, and ``M09`` was skipped as gone. Run again with ``--rows M34``, ``M34`` was killed
+by ``pick`` alone.
 
 Running
 =======
