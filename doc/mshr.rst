@@ -356,4 +356,6 @@ With the payload RAM, the top-level tests that exercise the trackers passed at s
 corner_read_wb_buffer corner_fill_interleave axi_errors reset_mid_traffic cex_late_forward
 perf_read_hits perf_stream_miss perf_isolation``, 17 runs). The performance tests measured the
 same rates as before: 0.500 lines per cycle in ``perf_read_hits``, 0.444 in ``perf_stream_miss``
-and a ratio of 1.0000 in ``perf_isolation`` (targets 0.45, 0.40 and 0.95). The other top-level tests were not run on this RTL.
+and a ratio of 1.0000 in ``perf_isolation`` (targets 0.45, 0.40 and 0.95). The other top-level tests were not run on this RTL. The formal tasks that bind to
+``awl_mshr_trk`` passed on it (``make formal FORMAL_TASKS="trk trk_cover"``, a k-induction proof
+and the cover trace).
