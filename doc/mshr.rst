@@ -10,10 +10,12 @@ here. Port behaviour is fixed in the slice interface document (sections "Where r
 "Memory port", "Errors", "Reservation and return", "Commit record" and "Trackers, write-back
 entries and memory"). This note covers how the unit is built and the timing that it adds.
 
-Every field is held in flops, because the searches compare every tracker and entry in one cycle.
-The reader lists (four readers of 14 bits per tracker) are in flops as well. A merge writes one
-reader while a fill command reads all four of another tracker in the same cycle, which a one-port
-RAM without a write mask cannot serve.
+The fields that the searches and the tracker states use in every cycle are held in flops: the line
+address, set, way, state, reader count, write-back reference and error flag of each tracker, and
+every field of the write-back entries. The partition of each tracker stays in flops as well, for
+the invalidate. The fields that only the fill command reads, one tracker at a time, sit in the
+payload RAM, one ``awl_ram_2p`` row per tracker: the four readers of 14 bits and a copy of the
+line, set and way.
 
 Trackers
 ========
@@ -97,6 +99,25 @@ this cycle or earlier) and its count after this cycle's changes is zero, unless 
 commits in that cycle. ``o_lk_wb_fwd_ok`` is set for a full-line entry in ``ENTRY_DATA_WAIT`` to
 ``ENTRY_ISSUED``. A write-around entry never forwards.
 
+Payload RAM
+===========
+
+The payload RAM has ``TRACKERS`` rows of ``trk_payload_t`` (line, set, way, way flag and four
+readers, 114 bits). At 64 trackers the synthesis wrapper puts it on two ``fakeregfile_64x64``
+macros. At 4,096 bits or less, as in the smaller test sizes, the wrapper keeps it in flops.
+
+- An allocation writes the whole row, with its reader copied into every slot. A merge writes only
+  the slot after the last reader, under the write mask. There is one commit per cycle, so the one
+  write port is enough.
+- The fill command is the only reader. The tracker picked for the command is read in the cycle of
+  the pick, and the command register holds only the tracker, reader count and error flag. The
+  line, set, way and readers of ``o_fill`` come straight from the RAM output, which holds until
+  the next read. The next pick waits until the command is taken, so the command is stable while it
+  is stalled and one command can still be issued per cycle.
+- A merge into a tracker is never written in the cycle that the tracker is read, because it is
+  sealed then and a merge into a sealed tracker is returned at P4. ``p_payload_read_not_written``
+  checks this, because a read of the row being written returns the old contents.
+
 Timing
 ======
 
@@ -143,6 +164,11 @@ taken, so each can issue one request per cycle. The tracker is picked by a two-l
 (``awl_mshr_pick``): groups of eight trackers, a round-robin pointer among the groups and one
 within each group. A waiting tracker is picked within ``8 * ceil(TRACKERS / 8)`` picks.
 
+AR, the invalidate and the read error report take the line address from the flops through one
+shared 64-to-1 read. The error report takes it first, since it is due in the next
+cycle, then the invalidate, then AR. AR loses a cycle only when a failed fill is reported or an
+invalidate is loaded, which happens only after read errors.
+
 AW requests are served in the order in which the entries' data became ready, from a FIFO of entry
 numbers, so ``o_aw_*`` comes straight from the FIFO head.
 
@@ -181,6 +207,8 @@ Assertions
    * - ``p_fill_expected``, ``p_close_expected``, ``p_invalidate_expected``,
        ``p_ready_expected``
      - fill done, close, ``OP_FILL_ERR`` commit and data ready arrive only in the matching state
+   * - ``p_payload_read_not_written``
+     - no fill command reads the payload row written in the same cycle
    * - ``p_ar_stable``, ``p_fill_stable``, ``p_in_stable``, ``p_aw_stable``
      - requests hold while valid and not ready
 
@@ -197,17 +225,50 @@ Files
    * - ``awl_mshr_pkg.sv``
      - state encodings and the forward count width
    * - ``awl_mshr_trk.sv``
-     - trackers, tracker and held-way search, AR, fill and invalidate registers
+     - trackers, payload RAM, tracker and held-way search, AR, fill and invalidate registers
    * - ``awl_mshr_wb.sv``
      - write-back entries, entry search, AW queue
    * - ``awl_mshr_pick.sv``
      - two-level round-robin pick
 
+Size
+====
+
+At 256 sets ``awl_mshr_trk`` was most of the unit, and most of it was not the search. Plain Yosys
+runs of variants of it (``synth -flatten`` to generic gates at ``SETS=256``, outside the make
+targets) gave 68,031 cells for the unit as it was, 55,776 with the reader lists left out, and
+35,463 with the payload RAM. We put most of the remaining difference down to the reads by tracker
+index, four 64-to-1 reads of the line address (AR, fill command, invalidate, read error report)
+and one of the fill fields, which together were larger than the line compare of the search.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module at 256 sets
+     - Before, cells
+     - Before, flops
+     - Now, cells
+     - Now, flops
+   * - ``awl_mshr``
+     - 81,482
+     - not recorded
+     - 46,229
+     - 6,084
+   * - ``awl_mshr_trk``
+     - 72,190
+     - 8,705
+     - 40,158
+     - 5,125
+
+The figures are from ``make pnr-synth-awl_mshr`` and ``make pnr-synth-awl_mshr_trk`` (ASAP7, flat,
+before placement), before and after the payload RAM. The two ``fakeregfile_64x64`` macros of the
+payload RAM are counted as two cells. ``awl_mshr`` has not been laid out.
+
 Unit testbench
 ==============
 
-``dv/unit/mshr/run.sh`` builds ``awl_mshr_tb`` with Verilator at three sizes and runs seven tests
-on a fixed seed. The testbench plays the tag pipeline, ``awl_axi`` and ``awl_data`` from a
+``dv/unit/mshr/run.sh`` builds ``awl_mshr_tb`` with Verilator in four configurations and runs seven
+tests on a fixed seed. The testbench plays the tag pipeline, ``awl_axi`` and ``awl_data`` from a
 behavioural model of the trackers and entries. It checks every registered output in every cycle,
 the search results, every presented request and every fill command field, and it drains all work
 at the end of each test. Commits that are returned or not valid carry random fields, which the
@@ -235,21 +296,66 @@ unit must ignore.
    * - ``reset_mid``
      - reset after 500 cycles of traffic, then an allocation in the first cycle after it
 
-Results of ``dv/unit/mshr/run.sh``:
+The same script builds ``awl_mshr_pick_tb`` for 64 and 20 requesters (configurations ``pick``
+and ``pick_odd``). It drives random requests and advances into ``awl_mshr_pick`` and checks every
+pick against a model of the two-level order. In its two tests with waiting requests a request
+stays until it is picked, and the testbench fails when one is passed over more than
+``8 * ceil(N / 8)`` times. The longest wait seen was 63 picks at 64 requesters and 23 at 20,
+one below the bound.
 
 .. list-table::
    :header-rows: 1
 
-   * - Size (sets, ways, trackers, entries)
-     - Result
-   * - 2048, 16, 64, 16
-     - 7 passed, 0 failed
-   * - 256, 8, 20, 6
-     - 7 passed, 0 failed
-   * - 4, 4, 4, 4
-     - 7 passed, 0 failed
+   * - Test
+     - Case
+   * - ``random_requests``
+     - 20,000 cycles, each requester asserted in 30% of cycles, advance in 60%
+   * - ``sparse_requests``
+     - as above with 3% requests and 80% advances
+   * - ``waiting_requests``
+     - requests held until picked, 2% new requests per idle requester and cycle, advance in 70%
+   * - ``crowded_requests``
+     - requests held until picked, 20% new requests, advance in 30%
 
-The 256-set size also passed on seeds 2 to 9 (``+seed=N``). Six one-line faults, applied by hand
-to copies of the RTL, were each caught by a test or an assertion. The unit lints clean alone with
-Verilator ``-Wall`` and slang at all three sizes, and Yosys reads it with no latch, undriven net
-or ``check`` problem. It has not been synthesized or timed, and it has not run in the slice.
+Results of ``dv/unit/mshr/run.sh`` (seed 1, ``COVERAGE=0``) on the RTL with the payload RAM:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Configuration
+     - Size (sets, ways, trackers, entries)
+     - Result
+   * - ``full``
+     - 2048, 16, 64, 16
+     - 7 passed, 0 failed
+   * - ``odd``
+     - 256, 8, 20, 6
+     - 7 passed, 0 failed
+   * - ``formal``
+     - 4, 4, 4, 4
+     - 7 passed, 0 failed
+   * - ``pnr_macro``
+     - 256, 16, 64, 16, synthesis wrapper on the macro models
+     - 7 passed, 0 failed
+   * - ``pick``
+     - 64 requesters
+     - 4 passed, 0 failed
+   * - ``pick_odd``
+     - 20 requesters
+     - 4 passed, 0 failed
+
+The tracker testbench reads the fill command at the unit port, so it checks the payload RAM's
+output hold and masked writes through every fill. ``pnr_macro`` builds it at the layout size with
+the synthesis copy of ``awl_ram_2p`` on the ``fakeregfile`` models, so the payload RAM runs on two
+``fakeregfile_64x64`` models there. The other sizes use the behavioural wrapper. Seeds 2 to 9 were
+run only before the payload RAM. ``make lint`` and ``make elab`` pass with the payload RAM,
+and the unit's synthesis figures are in section "Size" above.
+
+With the payload RAM, the top-level tests that exercise the trackers passed at seed 1 with
+``COVERAGE=0`` (``dv/run_tests.sh smoke_paths random_traffic corner_wb_read_race
+corner_read_wb_buffer corner_fill_interleave axi_errors reset_mid_traffic cex_late_forward
+perf_read_hits perf_stream_miss perf_isolation``, 17 runs). The performance tests measured the
+same rates as before: 0.500 lines per cycle in ``perf_read_hits``, 0.444 in ``perf_stream_miss``
+and a ratio of 1.0000 in ``perf_isolation`` (targets 0.45, 0.40 and 0.95). The other top-level tests were not run on this RTL. The formal tasks that bind to
+``awl_mshr_trk`` passed on it (``make formal FORMAL_TASKS="trk trk_cover"``, a k-induction proof
+and the cover trace).
