@@ -180,8 +180,10 @@ There is one buffer per AXI read ID. Beat 0 marks the buffer busy and beat 1 com
 fill command then gives the readers (``reader[0]`` first, in merge order), the way and the error
 flag. It can be accepted in the cycle of beat 1.
 
-The lines are held in two copies of ``awl_ram_2p``, 16 x 512, row = read ID. Every R beat is
-written into both copies in the cycle it arrives, masked to its half of the row. Copy R is read
+The lines are held in two copies, each one ``awl_ram_2p`` of 16 x 256 per beat, row = read ID.
+Every R beat is written into the RAM of its beat in both copies in the cycle it arrives. A single
+16 x 512 RAM per copy with the beat as a write mask would work the same, but the beat flop would
+drive a thousand mask pins, which failed timing by 47 ns in the full-size synthesis. Copy R is read
 only by the reader pick and copy B only by the fill write arbiter, so each user has its own read
 port and neither waits for the other. The error flags, readers, rows and counts stay in flops.
 
@@ -450,9 +452,9 @@ Organisation
      - Write port
      - Read port
    * - fill buffers (``awl_data_fill``)
-     - two copies of 16 x 512, copy R and copy B
-     - one line, row = read ID
-     - one R beat per cycle, masked to its half, into both copies
+     - two copies, copy R and copy B, each of two 16 x 256 arrays, beat 0 and beat 1
+     - one beat, row = read ID
+     - one R beat per cycle, into its beat's array of both copies
      - copy R: fill reader; copy B: fill bank write
    * - line store (``awl_data_store``)
      - two arrays of 16 x 288, beat 0 and beat 1
@@ -460,9 +462,9 @@ Organisation
      - one line per cycle into both arrays (bank landing or slot copy)
      - W, and forwards in the cycles W leaves free
    * - write data (``awl_ingress_wdata``, WB and ST)
-     - one 8 x 576 array per class
-     - one line, beat ``b`` at bits ``288b`` up (data, then byte enables), row = slot
-     - one write-data beat per cycle, masked to its half
+     - two 8 x 288 arrays per class, beat 0 and beat 1
+     - one beat (data, then byte enables), row = slot
+     - one write-data beat per cycle, into its beat's array
      - slot read, one line per cycle
    * - tracker payload (``awl_mshr_trk``)
      - one ``TRACKERS`` x 114 array
@@ -470,9 +472,9 @@ Organisation
      - an allocation (whole row) or a merge (one reader slot, masked) per cycle
      - the fill command, one tracker per cycle
 
-On ``fakeregfile_32x46`` this is 12 macros per fill copy, 7 per line store array and 13 per
-write-data buffer, 64 macros in all. If the wrapper tiles onto ``fakeregfile_64x64`` instead it is
-8, 5 and 9, 44 in all. The choice is the wrapper's. The tracker payload at 64 trackers takes two
+On ``fakeregfile_32x46`` this is 12 macros per fill copy, 7 per line store array and 14 per
+write-data buffer, 66 macros in all. If the wrapper tiles onto ``fakeregfile_64x64`` instead it is
+8, 5 and 10, 46 in all. The choice is the wrapper's. The tracker payload at 64 trackers takes two
 ``fakeregfile_64x64`` macros. The tracker unit note gives the reasons for the split between the
 payload RAM and the tracker flops.
 

@@ -422,10 +422,12 @@ The other tests of the list were not run after this change.
 Write data in RAM
 =================
 
-Each write class keeps its line data in one ``awl_ram_2p`` of ``SLOTS`` rows by 576 bits, 8 x 576
-at the default credits. Beat ``b`` of a slot is bits ``288b`` up of its row, 256 data bits
-followed by 32 byte enables. A write-data beat is written in the cycle it is accepted, masked to
-its half, so ``o_cwd_ready`` and ``o_swd_ready`` keep their rules. The full-line flags stay in
+Each write class keeps its line data in two ``awl_ram_2p`` of ``SLOTS`` rows by 288 bits, one per
+beat, 8 x 288 at the default credits. A row holds 256 data bits followed by 32 byte enables. A
+write-data beat is written into the RAM of its beat in the cycle it is accepted, so
+``o_cwd_ready`` and ``o_swd_ready`` keep their rules. The arrays are under 4,096 bits each and are
+kept in macros with ``ALWAYS_MACROS``, because a write mask of the beat number would fan out to
+all 576 bits. The full-line flags stay in
 flops. ``SLOTS`` must be at least 2, which gives the RAM a one-bit address, so ``WB_CREDITS`` and
 ``ST_CREDITS`` are at least 2.
 

@@ -913,3 +913,7 @@ A read and a write of different addresses in one cycle are independent. A read o
 written in the same cycle returns the contents from before the write, and the new contents are
 read from the next cycle on. Addresses must be below ``DEPTH`` whenever the matching enable is
 high.
+
+Besides ``DEPTH`` and ``WIDTH``, ``awl_ram_2p`` takes ``ALWAYS_MACROS``. The synthesis wrapper
+keeps an array of 4,096 bits or less in flops unless it is set, and the simulation model ignores
+it. The line buffers that are split by beat set it, so that they stay in macros.

@@ -24,9 +24,10 @@ which have a per-bit write mask. For each shape it takes the macro whose tiling 
 area in the liberty views (82.4 um2 for ``fakeregfile_32x46``, 229.3 for ``fakeregfile_64x64``
 and 275.2 for ``fakeregfile_128x64``), tiled in width and, past the macro depth, in depth with a
 registered row select in front of the read mux. The line-buffer shapes of the data path
-(32 x 256, 32 x 288, 16 x 288, 16 x 576 and 8 x 576) all land on ``fakeregfile_32x46``, in 6, 7,
-7, 13 and 13 instances, while 64 x 128 takes two ``fakeregfile_64x64`` and 256 x 64 two rows of
-``fakeregfile_128x64``. The liberty views time ``rdata_out`` only after a read, so the wrapper
+(16 x 256, 16 x 288 and 8 x 288) all land on ``fakeregfile_32x46``, in 6, 7 and 7 instances.
+Those of 4,096 bits or less are kept in macros by the wrapper's ``ALWAYS_MACROS`` parameter. The
+64 x 114 tracker payload takes two ``fakeregfile_64x64``, as does a 64 x 128 test shape, and
+256 x 64 takes two rows of ``fakeregfile_128x64``. The liberty views time ``rdata_out`` only after a read, so the wrapper
 keeps the last read word in a ``WIDTH``-bit register to hold ``o_rd_data`` between reads. They
 say nothing about a read and a write of one address on the same edge. We take the macro to return
 the old word there, as the simulation model does, and this must be confirmed for a real register
