@@ -18,7 +18,7 @@ build=${BUILD:-build/tb}
 run_limit=${RUN_LIMIT:-3600} # seconds per test run, a backstop behind the cycle watchdog
 jobs_max=${JOBS:-$(nproc)}
 mkdir -p "$build/results"
-rm -f "$build"/results/*
+rm -f "$build"/results/* "$build/times.txt"
 
 # Every run writes its own coverage file, and dv/coverage.sh merges those of the last run.
 rm -rf "$build/coverage" "$build"/unit/*/coverage
@@ -69,6 +69,16 @@ if [[ -f $known_file ]]; then
   done <"$known_file"
 fi
 
+# COMPILER CACHE
+# The unit builds recompile the same Verilator runtime, and the mutant copies of the tree rebuild
+# the top level with most of its generated files unchanged, so every C++ compile goes through
+# ccache where it is installed. The cache sits in the build folder of the tree that owns it, and
+# paths are hashed relative to the tree, so that the mutant copies share it.
+if command -v ccache >/dev/null; then
+  export OBJCACHE=ccache CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache} CCACHE_BASEDIR=$PWD
+  export CCACHE_NOHASHDIR=1 CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+fi
+
 # JOBS
 # Every build and run is a target of one generated makefile, so that a single make jobserver shares
 # JOBS cores between the simulations and the C++ compiles of the builds.
@@ -76,14 +86,16 @@ export build run_limit coverage
 export TB_CXX_OPT=${TB_CXX_OPT:-}
 
 # Each job writes its verdict lines (PASS|FAIL name detail) to its own result file.
-# TB_CXX_OPT sets the C++ optimization of the top-level builds (the mutant runs use -O0).
+# TB_CXX_OPT sets the C++ optimization of the top-level builds (the mutant runs use -O0). The code
+# that runs once (Verilator's slow files) keeps its own default, because gcc writes a different
+# precompiled header on each run, and slow and fast headers of equal flags would share one entry
+# of the compiler cache, so that every later build missed on the other.
 # Verilator writes the model in many files with no large function, and make compiles them on the
 # jobserver, the largest first, so that the build does not end on one long compile.
 build_top() {
   local config=$1 defines=$2 dir=$build/$1
   local make_flags=() objects
-  [[ -n $TB_CXX_OPT ]] && make_flags=("OPT_FAST=$TB_CXX_OPT" "OPT_SLOW=$TB_CXX_OPT"
-    "OPT_GLOBAL=$TB_CXX_OPT")
+  [[ -n $TB_CXX_OPT ]] && make_flags=("OPT_FAST=$TB_CXX_OPT" "OPT_GLOBAL=$TB_CXX_OPT")
   mkdir -p "$dir"
   # shellcheck disable=SC2086
   verilator --cc --exe --main --timing --assert $coverage -O2 --output-groups 0 \
@@ -135,7 +147,22 @@ run_unit() {
     echo "FAIL unit/$unit/$config (script exit $status, see $log)" >>"$result"
   fi
 }
-export -f build_top run_top run_unit
+# Each job appends "label wall-seconds CPU-seconds" to the times file, its CPU time being that of the
+# job's shell and every process it waited for.
+timed() {
+  local label=$1 start=$EPOCHREALTIME
+  shift
+  "$@"
+  local end=$EPOCHREALTIME usage
+  # times must run in this shell, not in a pipeline, to see its children.
+  usage=$(mktemp)
+  times >"$usage"
+  awk -v label="$label" -v start="$start" -v end="$end" '
+    { for (i = 1; i <= NF; i++) { split($i, part, "m"); cpu += part[1] * 60 + part[2] } }
+    END { printf "%s %.1f %.1f\n", label, end - start, cpu }' "$usage" >>"$build/times.txt"
+  rm -f "$usage"
+}
+export -f build_top run_top run_unit timed
 
 # RUNS
 # The top-level builds come first and the unit testbenches next, so that the longest jobs overlap.
@@ -152,13 +179,14 @@ jobs_file=$build/jobs.mk
     fi
     configs+=("$config")
     rm -f "$build/$config/built"
-    printf 'build.%s:\n\t+build_top %s "%s"\n' "$config" "$config" "${config_defines[$config]}"
+    printf 'build.%s:\n\t+timed build.%s build_top %s "%s"\n' "$config" "$config" "$config" \
+      "${config_defines[$config]}"
   done
   goals=("${configs[@]/#/build.}")
 
   index=0
   for entry in "${unit_runs[@]}"; do
-    printf 'unit.%d:\n\t+run_unit %s %d\n' "$index" "$entry" "$index"
+    printf 'unit.%d:\n\t+timed unit/%s run_unit %s %d\n' "$index" "${entry/ //}" "$entry" "$index"
     goals+=("unit.$index")
     index=$((index + 1))
   done
@@ -173,7 +201,8 @@ jobs_file=$build/jobs.mk
     else
       printf 'top.%d:\n' "$index"
     fi
-    printf '\trun_top %s %s %s %d\n' "$name" "$seed" "$config" "$index"
+    printf '\ttimed %s.%s.%s run_top %s %s %s %d\n' "$name" "$seed" "$config" "$name" "$seed" \
+      "$config" "$index"
     if [[ $config == full ]]; then
       first+=("top.$index")
     else
@@ -217,5 +246,10 @@ for kind in top unit; do
     done <"$result"
   done
 done
+if [[ -f $build/times.txt ]]; then
+  awk -v elapsed=$SECONDS '{ cpu += $3 } END {
+    printf "jobs: %d, %.1f CPU minutes, %.1f minutes elapsed (per job in %s)\n", NR, cpu / 60,
+      elapsed / 60, FILENAME }' "$build/times.txt"
+fi
 echo "$passed passed, $failed failed"
 [[ $failed -eq 0 && $passed -gt 0 ]]

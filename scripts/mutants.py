@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import csv
+import fcntl
 import hashlib
 import os
 import re
@@ -365,31 +366,46 @@ class Tokens:
             self.path.unlink()
 
 
+def wait_timed(process, timeout):
+    """Wait for a process started in a session of its own. Return its exit code, or None after a
+    time-out, and the CPU seconds of the process and of every process it waited for."""
+    expired = threading.Event()
+
+    def stop():
+        expired.set()
+        os.killpg(process.pid, signal.SIGKILL)
+
+    timer = threading.Timer(timeout, stop)
+    timer.start()
+    _, status, usage = os.wait4(process.pid, 0)
+    timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    cpu = usage.ru_utime + usage.ru_stime
+    return (None if expired.is_set() else process.returncode), cpu
+
+
 def run_test(tree, test, timeout, makeflags):
-    """Run one test in a tree; return 'pass', 'fail', 'no build', 'timed out' or 'error'."""
+    """Run one test in a tree; return 'pass', 'fail', 'no build', 'timed out' or 'error', and the
+    CPU seconds it took."""
     if not (tree / test.split()[0]).is_file():
-        return "error"
-    # A mutant run needs no coverage, and the top-level build compiles its C++ without
-    # optimization because its short tests take less time than the optimized compile. The make
-    # below the test joins the jobserver of this script, so every row shares the same cores.
-    environment = dict(os.environ, COVERAGE="0", TB_CXX_OPT="-O0",
-                       MAKEFLAGS=makeflags)
+        return "error", 0
+    # A row builds exactly as make test does, through the compiler cache of this tree, so that
+    # only the generated files that the fault changes are compiled again. The make below the
+    # test joins the jobserver of this script, so every row shares the same cores.
+    environment = dict(os.environ, MAKEFLAGS=makeflags, CCACHE_DIR=str(ROOT / "build" / "ccache"))
     environment.pop("JOBS", None)
     with (tree / "mutant.log").open("w") as log:
         process = subprocess.Popen(["bash"] + test.split(), cwd=tree, stdout=log,
                                    stderr=subprocess.STDOUT, start_new_session=True,
                                    env=environment)
-        try:
-            code = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return "timed out"
+        code, cpu = wait_timed(process, timeout)
+    if code is None:
+        return "timed out", cpu
     if test.split()[0] == TOP_TESTS:
-        return top_result(tree, tree / "mutant.log", code)
+        return top_result(tree, tree / "mutant.log", code), cpu
     if code == 0:
-        return "pass"
-    return "fail" if unit_built(tree / "build") else "no build"
+        return "pass", cpu
+    return ("fail" if unit_built(tree / "build") else "no build"), cpu
 
 
 def unit_built(folder):
@@ -445,17 +461,17 @@ def prove_equivalent(tree, row, gold, timeout):
     config.write_text("\n".join(sections))
     with (work / "eqy.log").open("w") as log:
         try:
-            code = subprocess.run(["eqy", "-f", "-j", "2", "-d", str(work / "run"), str(config)],
-                                  cwd=work, stdout=log, stderr=subprocess.STDOUT,
-                                  env=dict(os.environ, TMPDIR="/tmp"), timeout=timeout).returncode
-        except subprocess.TimeoutExpired:
-            return "error"
+            process = subprocess.Popen(["eqy", "-f", "-j", "2", "-d", str(work / "run"),
+                                        str(config)], cwd=work, stdout=log,
+                                       stderr=subprocess.STDOUT, start_new_session=True,
+                                       env=dict(os.environ, TMPDIR="/tmp"))
         except OSError:
-            return "error"
+            return "error", 0
+        code, cpu = wait_timed(process, timeout)
     text = (work / "eqy.log").read_text(errors="replace")
     if code == 0 and "DONE (PASS" in text:
-        return "pass"
-    return "fail" if "DONE (FAIL" in text else "error"
+        return "pass", cpu
+    return ("fail" if code is not None and "DONE (FAIL" in text else "error"), cpu
 
 
 def copy_tree(destination):
@@ -465,6 +481,7 @@ def copy_tree(destination):
 
 
 def run(args):
+    started = time.time()
     rows = read_table(args.table)
     selected = [row for row in rows if row["status"] not in GONE
                 and (args.unit is None or row["unit"] == args.unit)
@@ -503,7 +520,7 @@ def run(args):
     def baseline(test):
         tree = WORK / ("baseline-" + hashlib.sha1(test.encode()).hexdigest()[:8])
         copy_tree(tree)
-        return test, tree, with_token(tree, test)
+        return test, tree, with_token(tree, test)[0]
 
     with ThreadPoolExecutor(max_workers=tokens.jobs) as pool:
         tests = [] if args.skip_baseline else sorted({row["test"] for row in selected})
@@ -512,10 +529,11 @@ def run(args):
                 sys.exit("baseline %s: %s (see %s)" % (test, result, tree / "mutant.log"))
 
     lock = threading.Lock()
+    row_cpu = {}
 
     def one(row):
         status_note = ""
-        took = 0
+        took = cpu = 0
         tree = WORK / row["id"]
         copy_tree(tree)
         path = tree / row["file"]
@@ -531,7 +549,7 @@ def run(args):
             text = lines[number - 1]
             lines[number - 1] = text[:len(text) - len(text.lstrip())] + row["new"] + "\n"
             path.write_text("".join(lines))
-            result = with_token(tree, row["test"])
+            result, cpu = with_token(tree, row["test"])
             took = time.time() - (tree / "started").stat().st_mtime
             status = {"pass": "survived", "fail": "killed"}.get(result, result)
             if status == "killed" and row["test"].startswith(TOP_TESTS):
@@ -548,25 +566,36 @@ def run(args):
                         and recorded.group(1) == digest:
                     proof = "pass"
                 else:
-                    proof = prove_equivalent(tree, row, gold, args.timeout)
+                    proof, proof_cpu = prove_equivalent(tree, row, gold, args.timeout)
+                    cpu += proof_cpu
                 status = {"pass": "equivalent", "fail": "survived"}.get(proof, proof)
                 if status == "equivalent":
                     row["note"] = PROOF_RE.sub("", row["note"]).rstrip() + \
                         " [proved on file %s]" % digest
         with lock:
             row["status"] = status
-            print("%s %s %s:%s %s (%d s)%s" % (row["id"], status, row["file"], row["line"],
-                                              row["operator"], took, status_note),
-                  flush=True)
+            row_cpu[row["id"]] = cpu
+            print("%s %s %s:%s %s (%d s, %d CPU s)%s" % (row["id"], status, row["file"],
+                                                        row["line"], row["operator"], took, cpu,
+                                                        status_note), flush=True)
             write_table(args.table, rows)
         if status in ("killed", "equivalent", "no build", "line gone"):
             shutil.rmtree(tree, ignore_errors=True)
 
-    # Rows with a top-level build start first, because they take the longest.
-    order = sorted(selected, key=lambda row: all(name.startswith("unit/")
-                                                  for name in row["test"].split()[1:]))
+    # Rows with a top-level build go last. Each waits until no top-level build of make test in
+    # this tree is running (a make running both), so that it finds the unchanged generated files
+    # in the compiler cache.
+    def ordered(row):
+        if not all(name.startswith("unit/") for name in row["test"].split()[1:]):
+            for lock in sorted((ROOT / "build" / "tb").glob("*.lock")):
+                with lock.open() as held:
+                    fcntl.flock(held, fcntl.LOCK_SH)
+        one(row)
+
+    order = sorted(selected, key=lambda row: not all(name.startswith("unit/")
+                                                      for name in row["test"].split()[1:]))
     with ThreadPoolExecutor(max_workers=tokens.jobs) as pool:
-        list(pool.map(one, order))
+        list(pool.map(ordered, order))
     tokens.close()
 
     counts = {}
@@ -575,9 +604,9 @@ def run(args):
     failing = [row for row in selected if row["status"] in ("timed out", "error")
                or (row["status"] == "survived" and not row["note"].startswith(WAIVED))]
     waived = sum(row["status"] == "survived" and row["note"].startswith(WAIVED) for row in selected)
-    print("mutants: %d run, %s, %d waived, %d failing" % (
+    print("mutants: %d run, %s, %d waived, %d failing, %.1f CPU minutes, %.1f minutes elapsed" % (
         len(selected), ", ".join("%d %s" % (n, s) for s, n in sorted(counts.items())), waived,
-        len(failing)))
+        len(failing), sum(row_cpu.values()) / 60, (time.time() - started) / 60))
     return 1 if failing else 0
 
 
