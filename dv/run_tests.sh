@@ -94,7 +94,10 @@ export TB_CXX_OPT=${TB_CXX_OPT:-}
 # jobserver, the largest first, so that the build does not end on one long compile.
 build_top() {
   local config=$1 defines=$2 dir=$build/$1
-  local make_flags=() objects
+  local make_flags=() objects lock
+  # The mutant rows wait on this lock for the cache entries of the build.
+  exec {lock}>"$dir.lock"
+  flock "$lock"
   [[ -n $TB_CXX_OPT ]] && make_flags=("OPT_FAST=$TB_CXX_OPT" "OPT_GLOBAL=$TB_CXX_OPT")
   mkdir -p "$dir"
   # shellcheck disable=SC2086
