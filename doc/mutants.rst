@@ -198,17 +198,24 @@ there. ``--rows`` followed by row ids runs only those rows.
 Every test of a row is run through ``dv/run_tests.sh`` in the copy, so a row can name a single
 top-level test, a whole unit testbench (``unit/tagpipe``) or one of its configurations
 (``unit/tagpipe/small``). A row names the cheapest test that we have seen kill it, and rows whose
-simulation survives keep the test they were drawn with. The rows with a top-level build start
-first, because they take longest.
+simulation survives keep the test they were drawn with. The unit rows start first. The rows with
+a top-level build start after them, and each waits until no top-level build of a ``make test`` in
+the same tree is running (``build/tb/<config>.lock``).
 
 The rows share one make jobserver. It has ``--jobs`` tokens, or ``JOBS`` where that is set, or
 else one per processor, and under a make without either it is the jobserver of that make
 (``make -j8 mutants``). A row holds one token while it runs, and its builds and simulations take
 more as they come free, so that the last rows build with every core.
 
-Mutant runs build without coverage (``COVERAGE=0``) and compile the top-level testbench's C++
-without optimization (``TB_CXX_OPT=-O0``), which takes about a third of the optimized compile,
-while the short tests of a row run about seven times slower. A row's result is read from the
+A row builds exactly as ``make test`` does, with coverage and the same C++ options, and every C++
+compile goes through ccache, with the cache in ``build/ccache`` of the tree that runs the script.
+A fault changes only a few of the C++ files that Verilator writes for the top-level testbench
+(2 and 4 of the 55 files of the small configuration for the two rows we compared, ``M28`` and
+``M22``), so the others come out of the cache
+that ``make test`` filled. That is why a top-level row waits for the builds of ``make test``, and
+why ``make test`` should run before ``make mutants``, or beside it in one make as in CI. A fault
+that changes the declarations of the model changes its header, and that row compiles in full. A
+row's result is read from the
 verdict lines of ``dv/run_tests.sh``. A ``FAIL`` line that reports no build, or a failing unit
 configuration whose build left no executable model, makes the row ``no build``, and one that
 reports the script's own time-out makes it ``timed out``. Any other ``FAIL`` line, or a ``KNOWN``

@@ -582,14 +582,22 @@ def run(args):
         if status in ("killed", "equivalent", "no build", "line gone"):
             shutil.rmtree(tree, ignore_errors=True)
 
-    # Rows with a top-level build go last. Each waits until no top-level build of make test in
-    # this tree is running (a make running both), so that it finds the unchanged generated files
-    # in the compiler cache.
+    # Rows with a top-level build go last. Each waits until no build of make test in this tree is
+    # running for a configuration that its tests use (a make running both), so that it finds the
+    # unchanged generated files in the compiler cache.
+    test_configs = {}
+    for line in (ROOT / "dv" / "tests" / "list.txt").read_text().splitlines():
+        fields = line.split()
+        if len(fields) >= 3 and not fields[0].startswith("#"):
+            test_configs.setdefault(fields[0], set()).add(fields[2])
+
     def ordered(row):
-        if not all(name.startswith("unit/") for name in row["test"].split()[1:]):
-            for lock in sorted((ROOT / "build" / "tb").glob("*.lock")):
-                with lock.open() as held:
-                    fcntl.flock(held, fcntl.LOCK_SH)
+        for name in row["test"].split()[1:]:
+            for config in sorted(test_configs.get(name, ())):
+                lock = ROOT / "build" / "tb" / (config + ".lock")
+                if lock.exists():
+                    with lock.open() as held:
+                        fcntl.flock(held, fcntl.LOCK_SH)
         one(row)
 
     order = sorted(selected, key=lambda row: not all(name.startswith("unit/")
