@@ -168,8 +168,10 @@ timed() {
 export -f build_top run_top run_unit timed
 
 # RUNS
-# The top-level builds come first and the unit testbenches next, so that the longest jobs overlap.
-# The runs of the full configuration come before the others because they are the longest.
+# Make takes the goals in order whenever a job slot comes free, so the longest jobs come first:
+# the top-level builds, the runs of the full configuration, which start as soon as their build is
+# done, and the full-size unit configurations. The other unit configurations fill the cores while
+# the builds compile, and the short runs of the small configuration come last.
 jobs_file=$build/jobs.mk
 {
   echo "SHELL := bash"
@@ -188,9 +190,15 @@ jobs_file=$build/jobs.mk
   goals=("${configs[@]/#/build.}")
 
   index=0
+  unit_first=()
+  unit_rest=()
   for entry in "${unit_runs[@]}"; do
     printf 'unit.%d:\n\t+timed unit/%s run_unit %s %d\n' "$index" "${entry/ //}" "$entry" "$index"
-    goals+=("unit.$index")
+    if [[ $entry == *" full" ]]; then
+      unit_first+=("unit.$index")
+    else
+      unit_rest+=("unit.$index")
+    fi
     index=$((index + 1))
   done
 
@@ -213,7 +221,7 @@ jobs_file=$build/jobs.mk
     fi
     index=$((index + 1))
   done
-  goals+=("${first[@]}" "${rest[@]}")
+  goals+=("${first[@]}" "${unit_first[@]}" "${unit_rest[@]}" "${rest[@]}")
   echo ".PHONY: all ${goals[*]}"
   echo "all: ${goals[*]}"
 } >"$jobs_file"
