@@ -250,31 +250,41 @@ A build error is never a kill, and neither is a time-out. ``run`` exits non-zero
 proved equivalent with eqy. At most two rows may be waived, each with a note that starts with
 ``waived:`` and gives the reason.
 
-The times below are those of one run of ``.ci/run`` with ``JOBS=8`` on a shared 8-core machine
-whose load average stayed at about 30 from other work, beside ``make test`` in the same make. They
-are wall-clock times from the start of a row to its verdict, and they show the load more than the
-rows. Rows that waited for a job token (``M15``, ``M21`` and ``M24`` to ``M27``) took 20 to 28
-minutes and are left out. An earlier run on a less loaded machine, with two jobs for each row,
-took about 3 minutes for a top-level row. The script now times a row from the moment it gets its
-token.
+The script prints the wall time of each row from the moment it gets its token, and its CPU time,
+which is that of every process the row waited for, including an equivalence proof. The CPU times
+below are from one run of ``.ci/run`` with ``JOBS=8`` on a clean clone, on a shared 8-core
+machine at a load average of 30 to 39 from other work, beside ``make test`` in the same make. In
+that run the top-level rows did not yet wait for the builds of ``make test``, so the five rows
+that started while its small build was compiling compiled in full, and the rows that started
+after it found the unchanged files in the cache. The 29 rows that finished kept the status recorded in the table, and ``M32`` had not finished
+when the run was stopped.
 
 .. list-table::
    :header-rows: 1
 
    * - Rows
-     - Time per row
+     - CPU time per row
    * - ``awl_cfg`` (``small``)
-     - 33 s to 6 min
-   * - ``awl_data`` (``small``), ``awl_mshr`` (``formal``)
-     - 1 to 8 min
+     - 7 to 39 s
+   * - ``awl_data`` (``small``)
+     - 10 to 101 s
+   * - ``awl_mshr`` (``formal``)
+     - 6 to 46 s
    * - ``awl_tagpipe`` (``formal_size``, ``wide``)
-     - 2 to 8 min
-   * - ``M05`` and ``M08`` (whole testbench, proof reused)
-     - 10 and 5 min
-   * - ``M23`` (seven top-level tests, proof reused)
-     - 20 min
-   * - other top-level rows
-     - about 4.5 min, nearly all of it the small top-level build
+     - 35 to 119 s
+   * - ``M05`` (whole tag pipeline testbench, proof reused)
+     - 1,045 s
+   * - ``M08`` (whole tracker testbench, proof reused)
+     - 144 s
+   * - top-level rows compiled in full (``M21``, ``M22``, ``M25``, ``M27``, and ``M23`` with
+       both configurations)
+     - 515 to 1,809 s
+   * - top-level rows with the builds in the cache (``M24``, ``M30``, ``M28`` with four runs,
+       ``M33`` with both configurations and seven runs)
+     - 48 to 254 s
+
+Before the cache, a row compiled its top-level build without coverage and without optimization,
+and such a build of the small configuration took 290 CPU seconds.
 
 Equivalent mutants
 ==================

@@ -106,19 +106,45 @@ Run time
 
 The aims are 10 minutes for ``make test`` on 8 cores and 30 minutes for the whole CI run with
 the formal proofs, and a 2-core machine must finish the CI run within 90 minutes. A top-level
-run line reports its run time in seconds.
+run line reports its run time in seconds. ``make test`` writes the wall and CPU seconds of every
+build and run to ``build/tb/times.txt`` and prints their CPU total, ``make mutants`` prints the
+CPU seconds of each row, and ``.ci/run`` prints the number of cores and the elapsed time, CPU
+time and load average of each of its steps. CPU time is the figure to compare, because the
+machines are shared.
+
+Every C++ compile goes through ccache, with the cache in ``build/ccache``. The unit testbench
+builds then compile the Verilator runtime once per set of flags, which took a build of a
+``rtl/prim`` testbench from 36 to 6 CPU seconds. A mutant row builds as ``make test`` does and
+waits for the top-level builds of ``make test``, so that it compiles only the files that its
+fault changes.
 
 - Before the shared jobserver, ``make test`` with coverage took 24 minutes and ``.ci/run`` 42
   minutes (181 CPU minutes) on a shared 8-core machine.
-- With the current scripts, ``.ci/run`` with ``JOBS=8`` was run once on a clean clone on a
-  shared 8-core machine whose load average stayed between 24 and 41 from other work, so the run
-  got far less than 8 cores. Lint and elaboration passed, and ``make mutants`` ended after 38
-  minutes with 27 rows killed and 3 proved equivalent. ``make test`` shared the cores with the
-  mutants, and after 60 minutes its two coverage builds were still compiling (the full one
-  at 32 of 64 C++ files, the small one at 37 of 53), so the run was stopped. The
-  23 unit testbench configurations that had finished passed (70 verdict lines). No time of
-  ``make test`` has been measured with these scripts.
-- No run with ``JOBS=2`` has been made.
+- A later run of ``.ci/run`` with ``JOBS=8``, on a machine at a load average of 24 to 41 from
+  other work, was stopped after 60 minutes with the two coverage builds still compiling.
+- With the scripts of this note, ``.ci/run`` with ``JOBS=8`` ran on a clean clone for 94
+  minutes on the shared 8-core machine, at a load average of 20 to 43 (30 to 39 for most of the
+  run) from other work, and was stopped unfinished. Lint and elaboration passed. The coverage
+  builds took 715 CPU seconds (full size, 76 minutes of wall time) and 420 CPU seconds (small,
+  57 minutes). The 51 unit testbench verdicts that had come in all passed. No top-level run had
+  finished, because the unit runs were queued ahead of them (the full-size runs now come first).
+  Of the 30 live mutant rows, 29 finished with the status recorded in the table in 148 CPU
+  minutes, of which 107 went to five top-level rows that compiled in full while the small build
+  of ``make test`` was compiling (a row now waits for that build).
+- ``make formal`` with ``FORMAL_JOBS=3`` passed in 38 minutes of wall time and 12.4 CPU minutes
+  at the same load. sby reports a process time that sums all tasks so far, so the CPU time of
+  each task is not known. The tasks ended after 12 minutes (``wb``), 18 (``wb_cover``), 21
+  (``evict``, ``evict_reach``), 31 (``trk_cover``), 37 (``trk``) and 38 (``progress``,
+  ``progress_reach``).
+- The CPU time of the top-level runs has not been measured, so neither the CPU total of a CI run
+  nor its time on 2 cores is known.
+- No run with ``JOBS=2`` has been made, so the 2-core aim is not shown to be met, and neither
+  are the two aims on 8 cores.
+
+The C++ optimization level was left at Verilator's default (``-Os`` for the model). The largest
+file of the full-size coverage build (``Vtb_top___024root__29.cpp``, 3.2 MB) compiled in 15 CPU
+seconds at ``-O0``, 51 at ``-O1`` and 68 at ``-Os``. The run time of the full-size tests at
+``-O1`` has not been measured, so the level was not changed.
 
 Tests
 =====
