@@ -297,6 +297,7 @@ Not checked
 ===========
 
 - Victim choice within the candidates (tiers and RRIP order), beyond the way mask and quota rules.
+  The directed test ``victim_quota`` checks the tiers at quiescent points from the ports.
 - The interrupt output, logs, event counters and register fields other than those named above.
 - When a credit is returned, other than the limits above.
 - Response order between banks.

@@ -202,9 +202,10 @@ Tests
        released in bursts, at least 16 bursts in flight at once
    * - ``corner_ecc_poison``
      - small
-     - double-bit error injected into word 0, a partial write to words 1 to 7, reads return POISON
-       with good words 1 to 7, counters, log and interrupt, eviction writes the line with good words
-       1 to 7, a full write repairs it
+     - double-bit error injected into word 0, with ``INJECT`` polled until clear (see Injection
+       polling), a partial write to words 1 to 7, reads return POISON with good words 1 to 7,
+       counters, log and interrupt, eviction writes the line with good words 1 to 7, a full write
+       repairs it
    * - ``review_part_full_wb_full``
      - small
      - with every write-back entry held, a partial then a full write to one uncached line in the WB
@@ -332,6 +333,119 @@ Tests
      - small
      - as ``ingress_starvation``, with back-to-back maintenance walks that keep the MT class
        waiting as well; the checker holds each walk to the completion bound
+   * - ``victim_quota``
+     - small
+     - twelve cases, each in a set of its own and with partitions of its own: A fills the low half
+       of the ways and B the high half with dirty lines, the case sets their minimum and maximum,
+       the lines that the rule must spare are hit, and one full-line write miss follows. The line
+       written back on AXI, the ``OCC`` registers of A, B and the requester, and which lines still
+       hit must follow the victim tiers and the enforcement modes (see Victim cases)
+   * - ``maint_range_edges``
+     - small
+     - clean, then invalidate, by a range whose first and last lines have a line of this slice
+       right outside them, with offset bits 5:0 of both range registers nonzero; right after each
+       start the range registers and ``MAINT_CMD`` are rewritten and a second start is refused.
+       Lines at both edges and inside are written back once per command, lines outside are left
+       alone, the clean keeps every line and the invalidate drops the range, ``OCC``, ``BUSY``,
+       ``DONE`` (cleared by the next start) and ``IRQ_STATUS.MAINT_DONE``
+   * - ``stash_hit_hints``
+     - small
+     - in each stash mode including the reserved mode 3: partial stash hits and full-line stash
+       misses, with ``i_sreq_hint`` set and clear, and a partial miss; hints only in modes 2 and
+       3 and only when asked for, a partial hit merged without memory traffic, allocation in modes
+       1 to 3 and write-through in mode 0
+
+Victim cases
+------------
+
+The interface specification (section "Victim choice") takes the victim from the lowest tier of
+the candidate ways: invalid ways, then lines whose owner is over its maximum, then lines whose
+owner is above its minimum, then the rest. Within a tier RRIP takes the lowest-numbered way with
+the highest RRPV, and a hit sets the RRPV of its way to 0. ``victim_quota`` hits the lines that
+the rule must spare, so that RRIP alone would take them last, and a wrong tier shows as the wrong
+line written back. The first case, with both partitions in one tier, shows that the hits alone do
+steer the victim. The hits come from a no-allocate partition of their own, which also reads every
+line at the end of each case, so the reads leave the set as it was. The requester R is a third
+partition unless named.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - A (low ways)
+     - B (high ways)
+     - Requester
+     - Victim
+   * - same tier
+     - above minimum, hit
+     - above minimum
+     - way mask, all ways
+     - B
+   * - over maximum, way mask
+     - over maximum, hit
+     - above minimum
+     - way mask, all ways
+     - A
+   * - over maximum, mode off
+     - over maximum, hit
+     - above minimum
+     - mode off, mask of B's ways (ignored)
+     - A
+   * - over maximum outside the mask
+     - over maximum, hit
+     - above minimum
+     - way mask, B's ways
+     - B
+   * - under minimum
+     - above minimum, hit
+     - under minimum
+     - quota, all ways, under its maximum
+     - A
+   * - at minimum
+     - above minimum, hit
+     - at minimum
+     - mode off
+     - A
+   * - over maximum against under minimum
+     - over maximum, hit
+     - under minimum
+     - quota, all ways, under its maximum
+     - A
+   * - requester at maximum, quota
+     - at maximum, hit
+     - over maximum
+     - A in quota mode, all ways
+     - A (own lines only)
+   * - requester at maximum, mode 3
+     - at maximum, hit
+     - over maximum
+     - A in mode 3 (acts as quota)
+     - A
+   * - requester at maximum, way mask
+     - at maximum, hit
+     - over maximum
+     - A in way-mask mode
+     - B
+   * - requester at maximum without own lines
+     - over maximum
+     - above minimum
+     - quota, maximum 0, no line in the set
+     - none, written through
+   * - empty mask
+     - over maximum
+     - above minimum
+     - way mask 0
+     - none, written through
+
+Injection polling
+-----------------
+
+The register map does not give the cycle in which an ``INJECT`` bit clears, and software polls it.
+``corner_ecc_poison`` polls from the completion of the write that applies the injection and fails
+when the bit is still set after ``2 x BANK_Q_DEPTH + 4`` cycles (20). The write's data goes with
+its request, and once it has committed its bank write waits behind at most ``BANK_Q_DEPTH``
+commands of two cycles each (interface specification, section "Data banks"). We allow one cycle
+for the bit to clear and one APB access.
 
 Resource use
 ------------
@@ -423,11 +537,11 @@ Requirements and review findings
    * - performance targets
      - ``perf_read_hits``, ``perf_stream_miss``, ``perf_isolation``
 
-Partition, stash and ingress audit
-==================================
+Partition, stash, ingress and maintenance audit
+===============================================
 
-We went through the partition, stash and ingress requirements and the interface specification
-item by item, and looked for a top-level test that checks each at the ports. Where none did, the
+We went through the partition, stash, ingress and maintenance requirements and the interface
+specification item by item, and looked for a top-level test that checks each at the ports. Where none did, the
 test named in the second column was added for it.
 
 .. list-table::
@@ -452,7 +566,17 @@ test named in the second column was added for it.
    * - way-mask shrink while dirty lines in the removed ways are hit
      - ``corner_mask_shrink``
    * - victim choice favors partitions over their maximum
-     - not checked at the ports (see the reference model note, Not checked)
+     - ``victim_quota``
+   * - a partition at or under its minimum is spared as a victim
+     - ``victim_quota``
+   * - quota mode: a partition at or over its maximum replaces only its own lines, and does not
+       allocate without one; an empty mask does not allocate; the miss is still served
+     - ``victim_quota``
+   * - enforcement mode 3 acts as quota mode, stash mode 3 as LLC plus hint
+     - ``victim_quota``, ``stash_hit_hints``
+   * - a stash hit, partial or full, sends a hint only in mode LLC plus hint and only when
+       ``i_sreq_hint`` is set
+     - ``stash_hit_hints``, ``stash_modes`` (full-line hits)
    * - credits per class, and a full RD class while write-backs flow
      - ``credits_classes``, ``credit_return``, ``reset_first_cycle``
    * - arbitration weights
@@ -476,6 +600,32 @@ test named in the second column was added for it.
      - ``stash_quota_hints``
    * - retry queue for set conflicts and a full tracker pool, without starvation
      - ``p1_line_sleeper``, ``p2_set_sleeper``, ``cex_single_reservation``, ``random_traffic``
+   * - clean and invalidate by range and by partition under traffic
+     - ``registers``, ``maint_bound``, ``random_traffic``
+   * - range bounds inclusive, offset bits of the range registers ignored
+     - ``maint_range_edges``
+   * - range and command copied at the start, a second start refused with ``MAINT_CMD`` kept, a
+       start clearing ``DONE``, ``IRQ_STATUS.MAINT_DONE``
+     - ``maint_range_edges``
+   * - a command written during the tag walk, a command cut by a reset
+     - ``reset_first_cycle``, ``reset_mid_traffic``
+   * - completion only after the write-backs of the walk have their B
+     - ``review_maint_clean_done``
+   * - completion bound
+     - the checker's maintenance bound in every test, ``maint_bound``, ``maint_bound_urgent``,
+       ``arb_weights``
+
+Items with no top-level check:
+
+- the hint queue rules at the cycle of a dequeue: a hint dropped on a full queue even when the
+  head leaves in that cycle, and a hint equal to the leaving head merged and not sent again. The
+  ports do not show the queue occupancy, so a test cannot place a new hint in that cycle without
+  reading the design;
+- the priority of class IN over the arbitrated classes, which is not visible at the ports;
+- victim choice under traffic. The checker checks the way mask and the quota margin in every
+  test, but the tiers only at the quiescent points of ``victim_quota``, because the flags that
+  victim choice are registered from the counters, and operations already in the pipeline decide
+  with older flags (interface specification, section "Table updates and occupancy").
 
 Cover points
 ============

@@ -1,3 +1,23 @@
+// Polls INJECT as software does, until the given bits are clear. The write that applies them has
+// completed and its data went with its request, so its bank write is queued behind at most
+// BANK_Q_DEPTH commands of two cycles each. The limit adds the cycle in which the bit clears and
+// one APB access.
+task automatic inject_wait(input logic [1:0] bits);
+  localparam int unsigned LIMIT = 2 * BANK_Q_DEPTH + 4;
+  logic [31:0] value;
+  longint unsigned start;
+  start = cycle;
+  do begin
+    reg_read(REG_INJECT, value);
+  end while ((value[1:0] & bits) != 2'b00 && cycle < start + longint'(LIMIT));
+  $display("corner_ecc_poison: INJECT read clear %0d cycles after the completion", cycle - start);
+  tb_check((value[1:0] & bits) == 2'b00, $sformatf(
+           "INJECT reads %h %0d cycles after the completion of the write that applies it",
+           value,
+           cycle - start
+           ));
+endtask
+
 // A double-bit error in word 0, then a partial write to the other words, a read that returns
 // POISON, and an eviction that still writes the line to memory.
 task automatic test_corner_ecc_poison();
@@ -17,8 +37,7 @@ task automatic test_corner_ecc_poison();
   // double-bit error in word 0, then a merge into the other words
   reg_write(REG_INJECT, 32'h2);
   write_line(line, random_line(), '0);
-  reg_read(REG_INJECT, value);
-  tb_check(value[1] == 1'b0, "INJECT bit 1 not cleared by the bank write");
+  inject_wait(2'h2);
   write_line_part(line, random_line(), NOT_WORD0, '0);
   expected = shadow_of(line);
 
