@@ -194,10 +194,12 @@ its inputs. It accepts either outcome for a few cycles after a change, as follow
    * - Window
      - Cycles
      - Reason
-   * - after a table commit, old or new entry
+   * - after a table commit, the whole old or the whole new entry
      - 8
      - the entry reaches the snapshot register one or two cycles after the APB access, and an
-       operation commits four cycles after its snapshot
+       operation commits four cycles after its snapshot. An allocation that follows the mask of
+       one entry and the policy or quota of the other is an error, because every operation takes
+       one snapshot of its entry (Table updates and occupancy)
    * - after a ``CTRL`` write, old or new misroute enable and stash mode
      - 8
      - as for the table

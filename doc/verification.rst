@@ -334,7 +334,7 @@ Tests
      - as ``ingress_starvation``, with back-to-back maintenance walks that keep the MT class
        waiting as well; the checker holds each walk to the completion bound
    * - ``victim_quota``
-     - small
+     - small, full
      - twelve cases, each in a set of its own and with partitions of its own: A fills the low half
        of the ways and B the high half with dirty lines, the case sets their minimum and maximum,
        the lines that the rule must spare are hit, and one full-line write miss follows. The line
@@ -348,6 +348,19 @@ Tests
        Lines at both edges and inside are written back once per command, lines outside are left
        alone, the clean keeps every line and the invalidate drops the range, ``OCC``, ``BUSY``,
        ``DONE`` (cleared by the next start) and ``IRQ_STATUS.MAINT_DONE``
+   * - ``maint_held_way``
+     - small
+     - an invalidate by range over a dirty line and a line whose read miss holds its way with R
+       held: ``BUSY`` stays set for 600 cycles while the dirty line is written back, the read is
+       answered once R is released, and the command then completes with the filled line dropped
+       (a later read misses, ``OCC`` 0)
+   * - ``part_commit_atomic``
+     - small
+     - 3,000 reads and writes of one partition over three times as many lines of one set as it has
+       ways, with 10% backpressure, while its entry alternates, with 0 to 16 idle cycles after
+       each change, between the low half of the ways with allocation and the high half with
+       no-allocate. The checker takes every allocation near a commit against one whole entry,
+       and at the end ``OCC`` is at most the half of the ways
    * - ``stash_hit_hints``
      - small
      - in each stash mode including the reserved mode 3: partial stash hits and full-line stash
@@ -549,6 +562,8 @@ test named in the second column was added for it.
 
    * - Item
      - Checked by
+   * - a table update applied at once, every operation seeing one whole entry
+     - ``part_commit_atomic``, ``registers`` (staging applied only by the commit)
    * - enforcement mode, way mask, quota and allocation policy changed under traffic without
        draining
      - ``part_mode_changes``, ``random_traffic``
@@ -607,6 +622,8 @@ test named in the second column was added for it.
    * - range and command copied at the start, a second start refused with ``MAINT_CMD`` kept, a
        start clearing ``DONE``, ``IRQ_STATUS.MAINT_DONE``
      - ``maint_range_edges``
+   * - a way held by an open tracker retried until the tracker closes, and then acted on
+     - ``maint_held_way``
    * - a command written during the tag walk, a command cut by a reset
      - ``reset_first_cycle``, ``reset_mid_traffic``
    * - completion only after the write-backs of the walk have their B
@@ -776,6 +793,15 @@ run, coverage or unit testbench run has been made:
   seeds of ``random_traffic_full`` failed on the maintenance bound alone (a listed known issue).
   ``maint_bound`` took 752 s and ``random_traffic_full`` about 185 s of wall time each on a loaded
   machine, against the 900 s limit of a run.
+
+After ``victim_quota``, ``maint_range_edges``, ``stash_hit_hints``, ``maint_held_way`` and
+``part_commit_atomic`` were added, ``INJECT`` was polled in ``corner_ecc_poison`` and the checker
+took allocations near a table commit against one whole entry, every line of the small
+configuration ran by ``dv/run_tests.sh`` without coverage and with ``TB_CXX_OPT=-O0``: 47 passed
+and none failed. At full size only ``victim_quota`` ran, and it passed. The full-size lines of
+the other tests and the unit testbenches were not run after these changes. In
+``corner_ecc_poison`` the first read of ``INJECT`` after the write's completion, 2 cycles later,
+showed the bit clear.
 
 The fix of ``start_traffic`` in the testbench matters for the older tests too. The call used to
 return before the traffic process had started, so a test that then waited for the traffic to end

@@ -394,21 +394,32 @@ module awl_ref_model
     return lines >= int'(entry.max_lines) + QUOTA_SLACK;
   endfunction
 
+  function automatic bit entry_allows_allocation(part_entry_t entry, int way, bit is_stash,
+                                                 bit gains, int lines);
+    return entry_allows_way(entry, way) && (is_stash || !entry.no_alloc) &&
+        !(gains && quota_exceeded(entry, lines + 1)) && !(is_stash && over_max(entry, lines));
+  endfunction
+
   function automatic void check_allocation(commit_t c, int way, bit is_stash, bit gains);
     int pid = int'(c.op.pid);
     bit mask_ok;
     bit alloc_ok;
     bit quota_ok;
     bit stash_ok;
-    mask_ok  = entry_allows_way(live[pid], way);
+    bit prev_ok;
+    mask_ok = entry_allows_way(live[pid], way);
     alloc_ok = is_stash || !live[pid].no_alloc;
     quota_ok = !(gains && quota_exceeded(live[pid], occ[pid] + 1));
     stash_ok = !(is_stash && over_max(live[pid], occ[pid]));
-    if (table_window(pid)) begin
-      mask_ok |= entry_allows_way(prev[pid], way);
-      alloc_ok |= !prev[pid].no_alloc;
-      quota_ok |= !(gains && quota_exceeded(prev[pid], occ[pid] + 1));
-      stash_ok |= !over_max(prev[pid], occ[pid]);
+    // An operation sees one whole entry, so near a table commit the allocation must follow all of
+    // the live entry or all of the one before it.
+    prev_ok = table_window(pid) &&
+        entry_allows_allocation(prev[pid], way, is_stash, gains, occ[pid]);
+    if (prev_ok) begin
+      mask_ok  = 1'b1;
+      alloc_ok = 1'b1;
+      quota_ok = 1'b1;
+      stash_ok = 1'b1;
     end
     if (way >= WAYS)
       fail("way mask", $sformatf("line %h allocated into way %0d of %0d", c.op.line, way, WAYS));

@@ -10,7 +10,7 @@ task automatic inject_wait(input logic [1:0] bits);
   do begin
     reg_read(REG_INJECT, value);
   end while ((value[1:0] & bits) != 2'b00 && cycle < start + longint'(LIMIT));
-  $display("corner_ecc_poison: INJECT read clear %0d cycles after the completion", cycle - start);
+  $display("corner_ecc_poison: INJECT polled for %0d cycles", cycle - start);
   tb_check((value[1:0] & bits) == 2'b00, $sformatf(
            "INJECT reads %h %0d cycles after the completion of the write that applies it",
            value,
