@@ -677,7 +677,11 @@ than 16 bursts in flight):
 - at full size, every tracker and every write-back entry with its AXI burst in flight, and a miss
   returned because every way of its set was held (``random_traffic``);
 - stashes at and over the maximum in way-mask and quota modes, and a full hint queue while the
-  hint channel is held (``stash_quota_hints``).
+  hint channel is held (``stash_quota_hints``);
+- a victim taken against the RRIP order from each tier, a requester at its maximum restricted to
+  its own lines, and no allocation at the maximum and with an empty mask (``victim_quota``);
+- a maintenance operation on a way held by an open tracker (``maint_held_way``);
+- at least 50 table commits under misses of the partition (``part_commit_atomic``).
 
 Line and branch coverage
 ========================
