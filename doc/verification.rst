@@ -335,11 +335,11 @@ Tests
        waiting as well; the checker holds each walk to the completion bound
    * - ``victim_quota``
      - small, full
-     - twelve cases, each in a set of its own and with partitions of its own: A fills the low half
-       of the ways and B the high half with dirty lines, the case sets their minimum and maximum,
-       the lines that the rule must spare are hit, and one full-line write miss follows. The line
-       written back on AXI, the ``OCC`` registers of A, B and the requester, and which lines still
-       hit must follow the victim tiers and the enforcement modes (see Victim cases)
+     - twelve cases, each in a set of its own and with partitions A and B of its own: A fills the
+       low half of the ways and B the high half with dirty lines, the case sets their minimum and
+       maximum, the lines that the rule must spare are hit, and one full-line write miss follows.
+       The line written back on AXI, the ``OCC`` registers of A, B and the requester, and which
+       lines still hit must follow the victim tiers and the enforcement modes (see Victim cases)
    * - ``maint_range_edges``
      - small
      - clean, then invalidate, by a range whose first and last lines have a line of this slice
@@ -378,8 +378,8 @@ the highest RRPV, and a hit sets the RRPV of its way to 0. ``victim_quota`` hits
 the rule must spare, so that RRIP alone would take them last, and a wrong tier shows as the wrong
 line written back. The first case, with both partitions in one tier, shows that the hits alone do
 steer the victim. The hits come from a no-allocate partition of their own, which also reads every
-line at the end of each case, so the reads leave the set as it was. The requester R is a third
-partition unless named.
+line at the end of each case, so these reads never allocate. The requester R is a third partition
+shared by the cases, so its ``OCC`` is compared by difference.
 
 .. list-table::
    :header-rows: 1
@@ -457,8 +457,9 @@ The register map does not give the cycle in which an ``INJECT`` bit clears, and 
 ``corner_ecc_poison`` polls from the completion of the write that applies the injection and fails
 when the bit is still set after ``2 x BANK_Q_DEPTH + 4`` cycles (20). The write's data goes with
 its request, and once it has committed its bank write waits behind at most ``BANK_Q_DEPTH``
-commands of two cycles each (interface specification, section "Data banks"). We allow one cycle
-for the bit to clear and one APB access.
+commands of two cycles each (interface specification, section "Data banks"). The four cycles
+beyond that cover the buffer read ahead of the bank write, the cycle in which the bit clears and
+one APB access.
 
 Resource use
 ------------
@@ -554,7 +555,8 @@ Partition, stash, ingress and maintenance audit
 ===============================================
 
 We went through the partition, stash, ingress and maintenance requirements and the interface
-specification item by item, and looked for a top-level test that checks each at the ports. Where none did, the
+specification item by item, and looked for a top-level test that checks each at the ports. Where
+none did, the
 test named in the second column was added for it.
 
 .. list-table::
