@@ -804,8 +804,9 @@ After ``victim_quota``, ``maint_range_edges``, ``stash_hit_hints``, ``maint_held
 ``part_commit_atomic`` were added, ``INJECT`` was polled in ``corner_ecc_poison`` and the checker
 took allocations near a table commit against one whole entry, every line of the small
 configuration ran by ``dv/run_tests.sh`` without coverage and with ``TB_CXX_OPT=-O0``: 47 passed
-and none failed. At full size only ``victim_quota`` ran, and it passed. The full-size lines of
-the other tests and the unit testbenches were not run after these changes. In
+and none failed. At full size ``victim_quota`` and both seeds of ``random_traffic_full`` ran
+with the same settings and passed (the latter in about 1,810 s each on a loaded machine). The
+other full-size lines and the unit testbenches were not run after these changes. In
 ``corner_ecc_poison`` the first read of ``INJECT`` after the write's completion, 2 cycles later,
 showed the bit clear.
 
