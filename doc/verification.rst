@@ -228,9 +228,10 @@ Tests
        released in bursts, at least 16 bursts in flight at once
    * - ``corner_ecc_poison``
      - small
-     - double-bit error injected into word 0, a partial write to words 1 to 7, reads return POISON
-       with good words 1 to 7, counters, log and interrupt, eviction writes the line with good words
-       1 to 7, a full write repairs it
+     - double-bit error injected into word 0, with ``INJECT`` polled until clear (see Injection
+       polling), a partial write to words 1 to 7, reads return POISON with good words 1 to 7,
+       counters, log and interrupt, eviction writes the line with good words 1 to 7, a full write
+       repairs it
    * - ``review_part_full_wb_full``
      - small
      - with every write-back entry held, a partial then a full write to one uncached line in the WB
@@ -358,6 +359,133 @@ Tests
      - small
      - as ``ingress_starvation``, with back-to-back maintenance walks that keep the MT class
        waiting as well; the checker holds each walk to the completion bound
+   * - ``victim_quota``
+     - small, full
+     - twelve cases, each in a set of its own and with partitions A and B of its own: A fills the
+       low half of the ways and B the high half with dirty lines, the case sets their minimum and
+       maximum, the lines that the rule must spare are hit, and one full-line write miss follows.
+       The line written back on AXI, the ``OCC`` registers of A, B and the requester, and which
+       lines still hit must follow the victim tiers and the enforcement modes (see Victim cases)
+   * - ``maint_range_edges``
+     - small
+     - clean, then invalidate, by a range whose first and last lines have a line of this slice
+       right outside them, with offset bits 5:0 of both range registers nonzero; right after each
+       start the range registers and ``MAINT_CMD`` are rewritten and a second start is refused.
+       Lines at both edges and inside are written back once per command, lines outside are left
+       alone, the clean keeps every line and the invalidate drops the range, ``OCC``, ``BUSY``,
+       ``DONE`` (cleared by the next start) and ``IRQ_STATUS.MAINT_DONE``
+   * - ``maint_held_way``
+     - small
+     - an invalidate by range over a dirty line and a line whose read miss holds its way with R
+       held: ``BUSY`` stays set for 600 cycles while the dirty line is written back, the read is
+       answered once R is released, and the command then completes with the filled line dropped
+       (a later read misses, ``OCC`` 0)
+   * - ``part_commit_atomic``
+     - small
+     - 3,000 reads and writes of one partition over three times as many lines of one set as it has
+       ways, with 10% backpressure, while its entry alternates, with 0 to 16 idle cycles after
+       each change, between the low half of the ways with allocation and the high half with
+       no-allocate. The checker takes every allocation near a commit against one whole entry,
+       and at the end ``OCC`` is at most the half of the ways
+   * - ``stash_hit_hints``
+     - small
+     - in each stash mode including the reserved mode 3: partial stash hits and full-line stash
+       misses, with ``i_sreq_hint`` set and clear, and a partial miss; hints only in modes 2 and
+       3 and only when asked for, a partial hit merged without memory traffic, allocation in modes
+       1 to 3 and write-through in mode 0
+
+Victim cases
+------------
+
+The interface specification (section "Victim choice") takes the victim from the lowest tier of
+the candidate ways: invalid ways, then lines whose owner is over its maximum, then lines whose
+owner is above its minimum, then the rest. Within a tier RRIP takes the lowest-numbered way with
+the highest RRPV, and a hit sets the RRPV of its way to 0. ``victim_quota`` hits the lines that
+the rule must spare, so that RRIP alone would take them last, and a wrong tier shows as the wrong
+line written back. The first case, with both partitions in one tier, shows that the hits alone do
+steer the victim. The hits come from a no-allocate partition of their own, which also reads every
+line at the end of each case, so these reads never allocate. The requester R is a third partition
+shared by the cases, so its ``OCC`` is compared by difference.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - A (low ways)
+     - B (high ways)
+     - Requester
+     - Victim
+   * - same tier
+     - above minimum, hit
+     - above minimum
+     - way mask, all ways
+     - B
+   * - over maximum, way mask
+     - over maximum, hit
+     - above minimum
+     - way mask, all ways
+     - A
+   * - over maximum, mode off
+     - over maximum, hit
+     - above minimum
+     - mode off, mask of B's ways (ignored)
+     - A
+   * - over maximum outside the mask
+     - over maximum, hit
+     - above minimum
+     - way mask, B's ways
+     - B
+   * - under minimum
+     - above minimum, hit
+     - under minimum
+     - quota, all ways, under its maximum
+     - A
+   * - at minimum
+     - above minimum, hit
+     - at minimum
+     - mode off
+     - A
+   * - over maximum against under minimum
+     - over maximum, hit
+     - under minimum
+     - quota, all ways, under its maximum
+     - A
+   * - requester at maximum, quota
+     - at maximum, hit
+     - over maximum
+     - A in quota mode, all ways
+     - A (own lines only)
+   * - requester at maximum, mode 3
+     - at maximum, hit
+     - over maximum
+     - A in mode 3 (acts as quota)
+     - A
+   * - requester at maximum, way mask
+     - at maximum, hit
+     - over maximum
+     - A in way-mask mode
+     - B
+   * - requester at maximum without own lines
+     - over maximum
+     - above minimum
+     - quota, maximum 0, no line in the set
+     - none, written through
+   * - empty mask
+     - over maximum
+     - above minimum
+     - way mask 0
+     - none, written through
+
+Injection polling
+-----------------
+
+The register map does not give the cycle in which an ``INJECT`` bit clears, and software polls it.
+``corner_ecc_poison`` polls from the completion of the write that applies the injection and fails
+when the bit is still set after ``2 x BANK_Q_DEPTH + 4`` cycles (20). The write's data goes with
+its request, and once it has committed its bank write waits behind at most ``BANK_Q_DEPTH``
+commands of two cycles each (interface specification, section "Data banks"). The four cycles
+beyond that cover the buffer read ahead of the bank write, the cycle in which the bit clears and
+one APB access.
 
 Resource use
 ------------
@@ -449,11 +577,12 @@ Requirements and review findings
    * - performance targets
      - ``perf_read_hits``, ``perf_stream_miss``, ``perf_isolation``
 
-Partition, stash and ingress audit
-==================================
+Partition, stash, ingress and maintenance audit
+===============================================
 
-We went through the partition, stash and ingress requirements and the interface specification
-item by item, and looked for a top-level test that checks each at the ports. Where none did, the
+We went through the partition, stash, ingress and maintenance requirements and the interface
+specification item by item, and looked for a top-level test that checks each at the ports. Where
+none did, the
 test named in the second column was added for it.
 
 .. list-table::
@@ -461,6 +590,8 @@ test named in the second column was added for it.
 
    * - Item
      - Checked by
+   * - a table update applied at once, every operation seeing one whole entry
+     - ``part_commit_atomic``, ``registers`` (staging applied only by the commit)
    * - enforcement mode, way mask, quota and allocation policy changed under traffic without
        draining
      - ``part_mode_changes``, ``random_traffic``
@@ -478,7 +609,17 @@ test named in the second column was added for it.
    * - way-mask shrink while dirty lines in the removed ways are hit
      - ``corner_mask_shrink``
    * - victim choice favors partitions over their maximum
-     - not checked at the ports (see the reference model note, Not checked)
+     - ``victim_quota``
+   * - a partition at or under its minimum is spared as a victim
+     - ``victim_quota``
+   * - quota mode: a partition at or over its maximum replaces only its own lines, and does not
+       allocate without one; an empty mask does not allocate; the miss is still served
+     - ``victim_quota``
+   * - enforcement mode 3 acts as quota mode, stash mode 3 as LLC plus hint
+     - ``victim_quota``, ``stash_hit_hints``
+   * - a stash hit, partial or full, sends a hint only in mode LLC plus hint and only when
+       ``i_sreq_hint`` is set
+     - ``stash_hit_hints``, ``stash_modes`` (full-line hits)
    * - credits per class, and a full RD class while write-backs flow
      - ``credits_classes``, ``credit_return``, ``reset_first_cycle``
    * - arbitration weights
@@ -502,6 +643,34 @@ test named in the second column was added for it.
      - ``stash_quota_hints``
    * - retry queue for set conflicts and a full tracker pool, without starvation
      - ``p1_line_sleeper``, ``p2_set_sleeper``, ``cex_single_reservation``, ``random_traffic``
+   * - clean and invalidate by range and by partition under traffic
+     - ``registers``, ``maint_bound``, ``random_traffic``
+   * - range bounds inclusive, offset bits of the range registers ignored
+     - ``maint_range_edges``
+   * - range and command copied at the start, a second start refused with ``MAINT_CMD`` kept, a
+       start clearing ``DONE``, ``IRQ_STATUS.MAINT_DONE``
+     - ``maint_range_edges``
+   * - a way held by an open tracker retried until the tracker closes, and then acted on
+     - ``maint_held_way``
+   * - a command written during the tag walk, a command cut by a reset
+     - ``reset_first_cycle``, ``reset_mid_traffic``
+   * - completion only after the write-backs of the walk have their B
+     - ``review_maint_clean_done``
+   * - completion bound
+     - the checker's maintenance bound in every test, ``maint_bound``, ``maint_bound_urgent``,
+       ``arb_weights``
+
+Items with no top-level check:
+
+- the hint queue rules at the cycle of a dequeue: a hint dropped on a full queue even when the
+  head leaves in that cycle, and a hint equal to the leaving head merged and not sent again. The
+  ports do not show the queue occupancy, so a test cannot place a new hint in that cycle without
+  reading the design;
+- the priority of class IN over the arbitrated classes, which is not visible at the ports;
+- victim choice under traffic. The checker checks the way mask and the quota margin in every
+  test, but the tiers only at the quiescent points of ``victim_quota``, because the flags that
+  victim choice are registered from the counters, and operations already in the pipeline decide
+  with older flags (interface specification, section "Table updates and occupancy").
 
 Cover points
 ============
@@ -536,7 +705,11 @@ than 16 bursts in flight):
 - at full size, every tracker and every write-back entry with its AXI burst in flight, and a miss
   returned because every way of its set was held (``random_traffic``);
 - stashes at and over the maximum in way-mask and quota modes, and a full hint queue while the
-  hint channel is held (``stash_quota_hints``).
+  hint channel is held (``stash_quota_hints``);
+- a victim taken against the RRIP order from each tier, a requester at its maximum restricted to
+  its own lines, and no allocation at the maximum and with an empty mask (``victim_quota``);
+- a maintenance operation on a way held by an open tracker (``maint_held_way``);
+- at least 50 table commits under misses of the partition (``part_commit_atomic``).
 
 Line and branch coverage
 ========================
@@ -652,6 +825,16 @@ run, coverage or unit testbench run has been made:
   seeds of ``random_traffic_full`` failed on the maintenance bound alone (a listed known issue).
   ``maint_bound`` took 752 s and ``random_traffic_full`` about 185 s of wall time each on a loaded
   machine, against the 900 s limit of a run.
+
+After ``victim_quota``, ``maint_range_edges``, ``stash_hit_hints``, ``maint_held_way`` and
+``part_commit_atomic`` were added, ``INJECT`` was polled in ``corner_ecc_poison`` and the checker
+took allocations near a table commit against one whole entry, every line of the small
+configuration ran by ``dv/run_tests.sh`` without coverage and with ``TB_CXX_OPT=-O0``: 47 passed
+and none failed. At full size ``victim_quota`` and both seeds of ``random_traffic_full`` ran
+with the same settings and passed (the latter in about 1,810 s each on a loaded machine). The
+other full-size lines and the unit testbenches were not run after these changes. In
+``corner_ecc_poison`` the first read of ``INJECT`` after the write's completion, 2 cycles later,
+showed the bit clear.
 
 The fix of ``start_traffic`` in the testbench matters for the older tests too. The call used to
 return before the traffic process had started, so a test that then waited for the traffic to end
