@@ -98,7 +98,8 @@ mutants:
 # FORMAL
 # Proofs at 4 sets, 4 ways and 4 trackers. sby fails on a counterexample, an undecided proof,
 # an unreached cover or a time-out, and the reach tasks must fail, as the sby file says.
-FORMAL_TASKS ?= trk trk_cover wb wb_cover evict evict_reach progress progress_reach
+FORMAL_TASKS ?= trk trk_cover wb wb_cover evict evict_reach progress progress_reach progress_meet \
+	progress_meet_merge
 FORMAL_JOBS ?= $(shell nproc)
 
 formal:

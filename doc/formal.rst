@@ -199,6 +199,9 @@ top-level tests check it.
    * - slice
      - the watched request's source and tag not reused on its answer channel until it is answered
      - the interface specification
+   * - ``progress_meet``
+     - no read tag reused until the cycle after its answer
+     - none, because a requester that reuses a tag in flight cannot tell its answers apart
 
 The eviction tasks add that an issued line lies in the low ``LINE_SPAN = 4`` bits, so that 16
 lines meet on the 4 sets within the depth, and that source, tag and core are zero.
@@ -225,8 +228,39 @@ model. The harness also asserts the slice rules that the environment relies on: 
 request is accepted at once, and an AR or AW never uses an ID whose burst is still open.
 
 With these limits the watched request is alone in the slice and the cache is still empty when it
-arrives. The task checks every opcode and line of such a request, and nothing about requests that
-meet.
+arrives. The task checks every opcode and line of such a request.
+
+Meeting reads
+-------------
+
+The ``progress_meet`` task keeps that environment and lets a second read meet the first:
+
+- at most ``REQUESTS = 2`` core reads in the trace and ``MAX_OUT = 2`` outstanding, both accepted
+  by cycle ``ACCEPT_BY = 12``
+- the first read is presented in the first cycle in which the slice holds a read credit (cycle 4),
+  and the second in any later cycle up to ``ACCEPT_BY``, or never
+- both lines lie in set 0 of slice 0 and differ at most in line address bits 2 and 7, which fold
+  into one bit of the slice hash, so the reads go to one line or to two lines of one set
+- a tag is not reused until the cycle after its answer
+- only the first read is watched
+
+Within these limits the second read merges into the first read's tracker, or is returned with
+``RET_REPLAY`` when that tracker seals and replays, or misses on a second way of the set. It then
+competes with the first read for the memory's R channel (bursts of different IDs in any order), the
+fill path and the response port. The bound holds for the first read whatever the second does. Set 0
+stands for every set, because the four tag banks and the four data banks are copies of one
+another.
+
+``progress_meet_merge`` shows a whole merge within the same depth. It lets either read be watched
+and fails when a watched read that merged into the tracker of the other read is answered. Its
+bounds are raised to 64 cycles, so only the reach assertion can fail.
+
+Writes were left out after a first run that allowed every opcode but the reserved one. In a trace
+that it found, a partial write accepted in cycle 4 was followed by a read of the same line in cycle
+5. The read committed first (cycle 11), because requests of different classes are not ordered
+before they commit, and missed. The write was returned with ``RET_LINE_BUSY`` in cycle 16, slept
+until the read's tracker closed in cycle 25 and issued again in cycle 27. That run found the first
+request still unanswered 26 cycles after its acceptance at frame 32, where it was stopped.
 
 Results
 =======

@@ -18,7 +18,9 @@ module awl_formal_top
     // Read by the progress task only.
     /* verilator lint_off UNUSEDPARAM */
     parameter int MAX_OUT    = 1,   // core requests outstanding at once
-    parameter int WATCH_BY   = 5    // last cycle in which the watched request is accepted
+    parameter int WATCH_BY   = 5,   // last cycle in which the watched request is accepted
+    parameter int REQUESTS   = 2,   // core reads in the whole trace, meeting tasks only
+    parameter int ACCEPT_BY  = 5    // last cycle in which a core read is accepted, likewise
     /* verilator lint_on UNUSEDPARAM */
 ) (
     input logic i_clk,
@@ -357,6 +359,28 @@ module awl_formal_top
   end
 `endif
 
+  // REACH WITH MEETING READS
+  // Expected to fail: a watched read merged into the tracker of the other read is answered.
+`ifdef AWL_FORMAL_MEET_REACH
+  logic watch_merged_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      watch_merged_r <= 1'b0;
+    end else if (u_check.watch_r && u_dut.commit.valid && !u_dut.commit.ret &&
+                 u_dut.commit.trk_merge && (u_dut.commit.op.src == u_check.watch_src_r) &&
+                 (u_dut.commit.op.rtag == u_check.watch_tag_r)) begin
+      watch_merged_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n) begin
+      a_reach_merge_answered : assert (!(watch_merged_r && u_check.watch_r && u_check.watch_done));
+    end
+  end
+`endif
+
   // ADDRESSES
   // Lines are drawn from the low LINE_SPAN bits of the line address, so that requests meet on
   // lines and sets often. About one line in 32 maps to this slice.
@@ -397,6 +421,55 @@ module awl_formal_top
     if (i_creq_valid) assume (core_rd_class ? (rd_credit_r != '0) : (wb_credit_r != '0));
     if (i_sreq_valid) assume (st_credit_r != '0);
   end
+
+  // MEETING READS
+  // At most REQUESTS core reads, all accepted by cycle ACCEPT_BY, to two lines of set 0 in slice
+  // 0. The first read is presented as soon as the slice holds a read credit, and only the first is
+  // watched, except by the reach task. The lines differ in bits 2 and 7, which fold into the same
+  // bit of the slice hash.
+`ifdef AWL_FORMAL_MEET
+  localparam int SET_BITS = $clog2(SETS);
+
+  logic [2:0] accepted_r;
+  logic [LINE_W-1:0] meet_line;
+  logic [1:0] read_tags_r;  // tags of reads not yet answered
+
+  assign meet_line = i_creq_addr[ADDR_W-1:OFFSET_W];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      accepted_r  <= '0;
+      read_tags_r <= '0;
+    end else begin
+      if (core_take) begin
+        accepted_r <= accepted_r + 1'b1;
+      end
+      if (answer_read) begin
+        read_tags_r[crsp_tag[0]] <= 1'b0;
+      end
+      if (core_take) begin
+        read_tags_r[i_creq_tag[0]] <= 1'b1;
+      end
+    end
+  end
+
+  // Read tags, times and lines
+  always_comb begin
+    assume (i_creq_opcode == OPC_READ);
+    if (i_creq_valid) assume (!read_tags_r[i_creq_tag[0]]);
+    if (32'(accepted_r) >= REQUESTS) assume (!i_creq_valid);
+    if (32'(cycle_r) > ACCEPT_BY) assume (!i_creq_valid);
+    if ((accepted_r == '0) && (rd_credit_r != '0)) assume (i_creq_valid);
+`ifndef AWL_FORMAL_MEET_REACH
+    if (accepted_r != '0) assume (!i_watch_core);
+`endif
+    assume (i_slice_id == '0);
+    assume (meet_line[SET_BITS-1:0] == '0);
+    assume (meet_line[SET_BITS] == meet_line[SET_BITS+SLICE_ID_W]);
+    assume (meet_line[SET_BITS+SLICE_ID_W-1:SET_BITS+1] == '0);
+    assume (meet_line[LINE_W-1:SET_BITS+SLICE_ID_W+1] == '0);
+  end
+`endif
 
   // WRITE DATA
   // Beats owed count two per accepted write, and beat 0 may go with its request.
