@@ -90,6 +90,10 @@ Properties
    * - ``progress``
      - ``a_wb_within_bound``
      - a write-back entry gets its B within ``WB_BOUND`` cycles of the commit that allocated it
+   * - ``progress_meet``
+     - ``a_rsp_within_bound``
+     - the first of two reads that meet in one set is answered within ``RSP_BOUND`` cycles of its
+       acceptance
 
 Together the ``evict`` and ``wb`` assertions say that no write-back is lost or duplicated. A dirty
 line leaves the cache only into a write-back entry of its own line, every AW is owed by such an
@@ -202,6 +206,10 @@ top-level tests check it.
    * - ``progress_meet``
      - no read tag reused until the cycle after its answer
      - none, because a requester that reuses a tag in flight cannot tell its answers apart
+   * - ``progress_meet``
+     - only reads, at most two, the first in the first cycle with a read credit and the second by
+       cycle 12, both to set 0 of slice 0
+     - none, a limit of the check (see "Meeting reads")
 
 The eviction tasks add that an issued line lies in the low ``LINE_SPAN = 4`` bits, so that 16
 lines meet on the 4 sets within the depth, and that source, tag and core are zero.
@@ -343,7 +351,9 @@ them in the next. A bounded task with depth ``D`` checks ``D`` cycles,
 the reset cycle first. Counting the first cycle out of reset as cycle 0, a request accepted in
 cycle ``c`` is checked for its whole bound ``B`` when ``c + B + 3 <= D``, which with ``D = 30``
 and ``B = 22`` is every watched request (``WATCH_BY = 5``). A write-back entry allocated in cycle
-``c`` is checked for ``WB_BOUND = 16`` when ``c <= 11``.
+``c`` is checked for ``WB_BOUND = 16`` when ``c <= 11``. In ``progress_meet`` the watched read is
+accepted in cycle 4, so ``D = 33`` covers ``B = 26``. No write-back entry is taken there, because
+the cache starts empty and only reads arrive.
 
 The bounded tasks keep counterexamples as AIGER witness files (``engine_0/trace.aiw``), because
 replaying them through ``yosys-smtbmc`` does not match the memories of the bit-level model. A
@@ -369,6 +379,15 @@ Wider bounded checks did not finish in the time allowed per task, on the loaded 
 - the slice with two requests outstanding, ``RSP_BOUND = 24`` and ``WATCH_BY = 4`` (depth 30
   needed) reached frame 26 after 188 seconds of ``bmc3``, each frame taking about 1.7 times the
   one before, and was stopped
+- the meeting environment with any opcode but the reserved one, the second request accepted by
+  cycle 10 and either request watched: ``bmc3 -a`` on one assertion per age from 18 to 47 found
+  each age ``k`` first at frame ``k + 6`` up to ``k = 26`` at frame 32, so no bound up to 26
+  holds there. Frame 32 ended after 20 minutes, each frame taking about 1.4 times the one before.
+  Watching only the first request (second request by cycle 12) gave the same ages at the same
+  frames, up to frame 32 after 19 minutes
+- on that model, neither replacing undefined values and initial states by zero nor reducing the
+  model with ``scorr`` and ``dc2`` of ``yosys-abc`` (9,727 flops left of 11,817) changed the
+  growth of the frame times, and ``pdr`` on the reduced model reached frame 7 in 4.5 minutes
 - the eviction check without the line span limit reached frame 9 after 40 seconds, and with it
   frame 9 after 28 seconds. Frame 10 had not finished two minutes later in either run
 
@@ -396,11 +415,14 @@ Not proved
 - The eviction half of "no write-back lost" is bounded. An inductive invariant for it would have
   to state where each row of the tag array lives (tag RAM, row write buffer or forwarding
   window), which ties the proof to the inside of the tag pipeline.
-- The response bound is checked only for a request alone in the slice and accepted within the
-  first six cycles after reset, in the narrow environment above. The interface specification
-  lets an entry wait 128 eligible cycles before it becomes urgent, so a bound that holds under
-  any traffic is several hundred cycles, far past the depth that the solver reaches on the whole
-  slice.
+- The response bound is checked for a request alone in the slice and accepted within the first
+  six cycles after reset (``progress``), and for the first of two reads that meet in one set
+  (``progress_meet``), in the narrow environments above. No bound is established for the second
+  of two meeting requests, or for a write that meets a read, which sleeps until the read's
+  tracker closes. Those need a depth past 35 frames, and ``bmc3`` on the whole slice took about 20
+  minutes to reach frame 32. The interface specification lets an entry wait 128 eligible cycles
+  before it becomes urgent, so a bound that holds under any traffic is several hundred cycles,
+  far past that depth.
 - The ``trk`` harness leaves the write-back entries free and the ``wb`` harness leaves the
   trackers and the read side of ``awl_axi`` out. Free inputs only add behaviour, so the proofs
   hold for the slice where the named assertions hold.
