@@ -356,14 +356,16 @@ Results
 
 The wall times are those of one ``make formal FORMAL_JOBS=2`` on the shared 8-core machine while
 other jobs kept its load average near 30, and they include the wait for a free process slot. The
-whole run took 17 min 2 s. The ``progress_meet`` rows are from a later run of
-``make formal FORMAL_TASKS="progress progress_reach progress_meet progress_meet_merge"
-FORMAL_JOBS=3`` at a load average between 30 and 40, which took 28 min 41 s. In that run the four
-tasks used 10 min 26 s, 12 min 48 s, 11 min 7 s and 13 min 17 s of CPU time (``progress``,
-``progress_reach``, ``progress_meet``, ``progress_meet_merge``), so each new task costs about as
-much as ``progress``. Run alone with ``time`` on the same machine, ``trk`` took 1 min 40 s of
+whole run took 17 min 2 s. Run alone with ``time`` on the same machine, ``trk`` took 1 min 40 s of
 CPU time, ``wb`` 20 s and ``progress`` 4 min 7 s, model builds included. The target has not been
 timed on an idle machine, where these figures suggest about five minutes with one task per core.
+
+The ``progress_meet`` rows are from a later run of ``make formal FORMAL_TASKS="progress
+progress_reach progress_meet progress_meet_merge" FORMAL_JOBS=3`` at a load average between 30
+and 40, which took 28 min 41 s. In that run the four tasks used 10 min 26 s, 12 min 48 s,
+11 min 7 s and 13 min 17 s of CPU time (``progress``, ``progress_reach``, ``progress_meet``,
+``progress_meet_merge``), so each new task costs about as much as ``progress``, and the whole
+target with its ten tasks can be expected to take longer than five minutes on 8 cores.
 
 An induction length of ``k`` means that the assertions holding in ``k`` consecutive states imply
 them in the next. A bounded task with depth ``D`` checks ``D`` cycles,
