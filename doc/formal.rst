@@ -252,10 +252,11 @@ The ``progress_meet`` task keeps that environment and lets a second read meet th
 - a tag is not reused until the cycle after its answer
 - only the first read is watched
 
-Within these limits the second read merges into the first read's tracker, or is returned with
-``RET_REPLAY`` when that tracker seals and replays, or misses on a second way of the set. It then
-competes with the first read for the memory's R channel (bursts of different IDs in any order), the
-fill path and the response port. The bound holds for the first read whatever the second does. Set 0
+Within these limits the second read can merge into the first read's tracker, be returned with
+``RET_REPLAY`` when that tracker seals and replay, hit after the first read's fill, or miss on a
+second way of the set. It competes with the first read for issue, the memory's R channel (bursts
+of different IDs in any order), the fill path and the response port. Only the merge is shown by a
+reach task. The bound holds for the first read whatever the second does. Set 0
 stands for every set, because the four tag banks and the four data banks are copies of one
 another.
 
