@@ -342,18 +342,18 @@ Results
      - 16 min 46 s
    * - ``progress_meet``
      - ``abc bmc3``
-     - 33
-     - ``RSP_BOUND = 26``
+     - 31
+     - ``RSP_BOUND = 24``
      - no counterexample, bounded
      - ``progress_meet_merge``
-     - 24 min 2 s
+     - 8 min 46 s
    * - ``progress_meet_merge``
      - ``abc bmc3``
-     - 33
+     - 31
      - none
      - fails as expected
      - a read merged into the other read's tracker answered, 28
-     - 28 min 38 s
+     - 8 min 46 s
 
 The wall times are those of one ``make formal FORMAL_JOBS=2`` on the shared 8-core machine while
 other jobs kept its load average near 30, and they include the wait for a free process slot. The
@@ -361,11 +361,13 @@ whole run took 17 min 2 s. Run alone with ``time`` on the same machine, ``trk`` 
 CPU time, ``wb`` 20 s and ``progress`` 4 min 7 s, model builds included. The target has not been
 timed on an idle machine, where these figures suggest about five minutes with one task per core.
 
-The ``progress_meet`` rows are from a later run of ``make formal FORMAL_TASKS="progress
-progress_reach progress_meet progress_meet_merge" FORMAL_JOBS=3`` at a load average between 30
-and 40, which took 28 min 41 s. In that run the four tasks used 10 min 26 s, 12 min 48 s,
-11 min 7 s and 13 min 17 s of CPU time (``progress``, ``progress_reach``, ``progress_meet``,
-``progress_meet_merge``), so each new task costs about as much as ``progress``, and the whole
+The ``progress_meet`` rows are from a later run of ``make formal FORMAL_TASKS="progress_meet
+progress_meet_merge" FORMAL_JOBS=2`` at a load average between 25 and 30, which took 8 min 48 s,
+with 5 min 39 s and 6 min 5 s of CPU time. An earlier run of ``make formal
+FORMAL_TASKS="progress progress_reach progress_meet progress_meet_merge" FORMAL_JOBS=3``, with
+``RSP_BOUND = 26`` at depth 33 for both meeting tasks and a load average between 30 and 40, passed
+in 28 min 41 s, and there its tasks used 10 min 26 s, 12 min 48 s, 11 min 7 s and 13 min 17 s of
+CPU time in that order. Each meeting task costs about as much as ``progress``, so the whole
 target with its ten tasks can be expected to take longer than five minutes on 8 cores.
 
 An induction length of ``k`` means that the assertions holding in ``k`` consecutive states imply
@@ -374,8 +376,10 @@ the reset cycle first. Counting the first cycle out of reset as cycle 0, a reque
 cycle ``c`` is checked for its whole bound ``B`` when ``c + B + 3 <= D``, which with ``D = 30``
 and ``B = 22`` is every watched request (``WATCH_BY = 5``). A write-back entry allocated in cycle
 ``c`` is checked for ``WB_BOUND = 16`` when ``c <= 11``. In ``progress_meet`` the watched read is
-accepted in cycle 4, so ``D = 33`` covers ``B = 26``. No write-back entry is taken there, because
-the cache starts empty and only reads arrive.
+accepted in cycle 4, so ``D = 31`` covers ``B = 24``. No write-back entry is taken there, because
+the cache starts empty and only reads arrive. The same task with ``RSP_BOUND = 22`` and depth 29
+fails at frame 28, with the first read still unanswered 22 cycles after its acceptance, so the
+second read can delay the first past the bound of a lone read. ``RSP_BOUND = 23`` was not tried.
 
 The bounded tasks keep counterexamples as AIGER witness files (``engine_0/trace.aiw``), because
 replaying them through ``yosys-smtbmc`` does not match the memories of the bit-level model. A

@@ -24,8 +24,8 @@ evict: depth 10
 evict_reach: depth 10
 progress: depth 30
 progress_reach: depth 30
-progress_meet: depth 33
-progress_meet_merge: depth 33
+progress_meet: depth 31
+progress_meet_merge: depth 31
 timeout 3600
 
 [engines]
@@ -39,7 +39,7 @@ evict_reach: read_slang -D SYNTHESIS -D FORMAL -D AWL_FORMAL_EVICT_ENV -D AWL_FO
 wb_harness: read_slang -D SYNTHESIS -D FORMAL -D AWL_FORMAL_WB_ENTRY --top awl_formal_wb -f rtl/awl.f awl_formal_check.sv awl_formal_wb.sv
 progress: read_slang -D SYNTHESIS -D FORMAL -D AWL_FORMAL_PROGRESS --top awl_formal_top -f rtl/awl.f awl_formal_check.sv awl_formal_top.sv
 progress_reach: read_slang -D SYNTHESIS -D FORMAL -D AWL_FORMAL_PROGRESS -D AWL_FORMAL_REACH --top awl_formal_top -f rtl/awl.f awl_formal_check.sv awl_formal_top.sv
-progress_meet: read_slang -D SYNTHESIS -D FORMAL -D AWL_FORMAL_PROGRESS -D AWL_FORMAL_MEET -G MAX_OUT=2 -G WATCH_BY=12 -G ACCEPT_BY=12 -G RSP_BOUND=26 --top awl_formal_top -f rtl/awl.f awl_formal_check.sv awl_formal_top.sv
+progress_meet: read_slang -D SYNTHESIS -D FORMAL -D AWL_FORMAL_PROGRESS -D AWL_FORMAL_MEET -G MAX_OUT=2 -G WATCH_BY=12 -G ACCEPT_BY=12 -G RSP_BOUND=24 --top awl_formal_top -f rtl/awl.f awl_formal_check.sv awl_formal_top.sv
 progress_meet_merge: read_slang -D SYNTHESIS -D FORMAL -D AWL_FORMAL_PROGRESS -D AWL_FORMAL_MEET -D AWL_FORMAL_MEET_REACH -G MAX_OUT=2 -G WATCH_BY=12 -G ACCEPT_BY=12 -G RSP_BOUND=64 -G WB_BOUND=64 --top awl_formal_top -f rtl/awl.f awl_formal_check.sv awl_formal_top.sv
 trk_harness: prep -flatten -top awl_formal_trk
 wb_harness: prep -flatten -top awl_formal_wb
