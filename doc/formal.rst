@@ -256,9 +256,8 @@ Within these limits the second read can merge into the first read's tracker, be 
 ``RET_REPLAY`` when that tracker seals and replay, hit after the first read's fill, or miss on a
 second way of the set. It competes with the first read for issue, the memory's R channel (bursts
 of different IDs in any order), the fill path and the response port. Only the merge is shown by a
-reach task. The bound holds for the first read whatever the second does. Set 0
-stands for every set, because the four tag banks and the four data banks are copies of one
-another.
+reach task. The bound holds for the first read whatever the second does. Set 0 stands for every
+set, because the four tag banks and the four data banks are copies of one another.
 
 ``progress_meet_merge`` shows a whole merge within the same depth. It lets either read be watched
 and fails when a watched read that merged into the tracker of the other read is answered. Its
