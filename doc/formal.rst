@@ -90,6 +90,10 @@ Properties
    * - ``progress``
      - ``a_wb_within_bound``
      - a write-back entry gets its B within ``WB_BOUND`` cycles of the commit that allocated it
+   * - ``progress_meet``
+     - ``a_rsp_within_bound``
+     - the first of two reads that meet in one set is answered within ``RSP_BOUND`` cycles of its
+       acceptance
 
 Together the ``evict`` and ``wb`` assertions say that no write-back is lost or duplicated. A dirty
 line leaves the cache only into a write-back entry of its own line, every AW is owed by such an
@@ -199,6 +203,13 @@ top-level tests check it.
    * - slice
      - the watched request's source and tag not reused on its answer channel until it is answered
      - the interface specification
+   * - ``progress_meet``
+     - no read tag reused until the cycle after its answer
+     - none, because a requester that reuses a tag in flight cannot tell its answers apart
+   * - ``progress_meet``
+     - only reads, at most two, the first in the first cycle with a read credit and the second by
+       cycle 12, both to set 0 of slice 0
+     - none, a limit of the check (see "Meeting reads")
 
 The eviction tasks add that an issued line lies in the low ``LINE_SPAN = 4`` bits, so that 16
 lines meet on the 4 sets within the depth, and that source, tag and core are zero.
@@ -225,8 +236,39 @@ model. The harness also asserts the slice rules that the environment relies on: 
 request is accepted at once, and an AR or AW never uses an ID whose burst is still open.
 
 With these limits the watched request is alone in the slice and the cache is still empty when it
-arrives. The task checks every opcode and line of such a request, and nothing about requests that
-meet.
+arrives. The task checks every opcode and line of such a request.
+
+Meeting reads
+-------------
+
+The ``progress_meet`` task keeps that environment and lets a second read meet the first:
+
+- at most ``REQUESTS = 2`` core reads in the trace and ``MAX_OUT = 2`` outstanding, both accepted
+  by cycle ``ACCEPT_BY = 12``
+- the first read is presented in the first cycle in which the slice holds a read credit (cycle 4),
+  and the second in any later cycle up to ``ACCEPT_BY``, or never
+- both lines lie in set 0 of slice 0 and differ at most in line address bits 2 and 7, which fold
+  into one bit of the slice hash, so the reads go to one line or to two lines of one set
+- a tag is not reused until the cycle after its answer
+- only the first read is watched
+
+Within these limits the second read can merge into the first read's tracker, be returned with
+``RET_REPLAY`` when that tracker seals and replay, hit after the first read's fill, or miss on a
+second way of the set. It competes with the first read for issue, the memory's R channel (bursts
+of different IDs in any order), the fill path and the response port. Only the merge is shown by a
+reach task. The bound holds for the first read whatever the second does. Set 0 stands for every
+set, because the four tag banks and the four data banks are copies of one another.
+
+``progress_meet_merge`` shows a whole merge within the same depth. It lets either read be watched
+and fails when a watched read that merged into the tracker of the other read is answered. Its
+bounds are raised to 64 cycles, so only the reach assertion can fail.
+
+Writes were left out after a first run that allowed every opcode but the reserved one. In a trace
+that it found, a partial write accepted in cycle 4 was followed by a read of the same line in cycle
+5. The read committed first (cycle 11), because requests of different classes are not ordered
+before they commit, and missed. The write was returned with ``RET_LINE_BUSY`` in cycle 16, slept
+until the read's tracker closed in cycle 25 and issued again in cycle 27. That run found the first
+request still unanswered 26 cycles after its acceptance at frame 32, where it was stopped.
 
 Results
 =======
@@ -297,6 +339,20 @@ Results
      - fails as expected
      - the watched read answered from its fill, 26
      - 16 min 46 s
+   * - ``progress_meet``
+     - ``abc bmc3``
+     - 31
+     - ``RSP_BOUND = 24``
+     - no counterexample, bounded
+     - ``progress_meet_merge``
+     - 8 min 46 s
+   * - ``progress_meet_merge``
+     - ``abc bmc3``
+     - 31
+     - none
+     - fails as expected
+     - a read merged into the other read's tracker answered, 28
+     - 8 min 46 s
 
 The wall times are those of one ``make formal FORMAL_JOBS=2`` on the shared 8-core machine while
 other jobs kept its load average near 30, and they include the wait for a free process slot. The
@@ -304,12 +360,25 @@ whole run took 17 min 2 s. Run alone with ``time`` on the same machine, ``trk`` 
 CPU time, ``wb`` 20 s and ``progress`` 4 min 7 s, model builds included. The target has not been
 timed on an idle machine, where these figures suggest about five minutes with one task per core.
 
+The ``progress_meet`` rows are from a later run of ``make formal FORMAL_TASKS="progress_meet
+progress_meet_merge" FORMAL_JOBS=2`` at a load average between 25 and 30, which took 8 min 48 s,
+with 5 min 39 s and 6 min 5 s of CPU time. An earlier run of ``make formal
+FORMAL_TASKS="progress progress_reach progress_meet progress_meet_merge" FORMAL_JOBS=3``, with
+``RSP_BOUND = 26`` at depth 33 for both meeting tasks and a load average between 30 and 40, passed
+in 28 min 41 s, and there its tasks used 10 min 26 s, 12 min 48 s, 11 min 7 s and 13 min 17 s of
+CPU time in that order. Each meeting task costs about as much as ``progress``, so the whole
+target with its ten tasks can be expected to take longer than five minutes on 8 cores.
+
 An induction length of ``k`` means that the assertions holding in ``k`` consecutive states imply
 them in the next. A bounded task with depth ``D`` checks ``D`` cycles,
 the reset cycle first. Counting the first cycle out of reset as cycle 0, a request accepted in
 cycle ``c`` is checked for its whole bound ``B`` when ``c + B + 3 <= D``, which with ``D = 30``
 and ``B = 22`` is every watched request (``WATCH_BY = 5``). A write-back entry allocated in cycle
-``c`` is checked for ``WB_BOUND = 16`` when ``c <= 11``.
+``c`` is checked for ``WB_BOUND = 16`` when ``c <= 11``. In ``progress_meet`` the watched read is
+accepted in cycle 4, so ``D = 31`` covers ``B = 24``. No write-back entry is taken there, because
+the cache starts empty and only reads arrive. The same task with ``RSP_BOUND = 22`` and depth 29
+fails at frame 28, with the first read still unanswered 22 cycles after its acceptance, so the
+second read can delay the first past the bound of a lone read. ``RSP_BOUND = 23`` was not tried.
 
 The bounded tasks keep counterexamples as AIGER witness files (``engine_0/trace.aiw``), because
 replaying them through ``yosys-smtbmc`` does not match the memories of the bit-level model. A
@@ -335,6 +404,15 @@ Wider bounded checks did not finish in the time allowed per task, on the loaded 
 - the slice with two requests outstanding, ``RSP_BOUND = 24`` and ``WATCH_BY = 4`` (depth 30
   needed) reached frame 26 after 188 seconds of ``bmc3``, each frame taking about 1.7 times the
   one before, and was stopped
+- the meeting environment with any opcode but the reserved one, the second request accepted by
+  cycle 10 and either request watched: ``bmc3 -a`` on one assertion per age from 18 to 47 found
+  each age ``k`` first at frame ``k + 6`` up to ``k = 26`` at frame 32, so no bound up to 26
+  holds there. Frame 32 ended after 20 minutes, each frame taking about 1.4 times the one before.
+  Watching only the first request (second request by cycle 12) gave the same ages at the same
+  frames, up to frame 32 after 19 minutes
+- on that model, neither replacing undefined values and initial states by zero nor reducing the
+  model with ``scorr`` and ``dc2`` of ``yosys-abc`` (9,727 flops left of 11,817) changed the
+  growth of the frame times, and ``pdr`` on the reduced model reached frame 7 in 4.5 minutes
 - the eviction check without the line span limit reached frame 9 after 40 seconds, and with it
   frame 9 after 28 seconds. Frame 10 had not finished two minutes later in either run
 
@@ -362,11 +440,14 @@ Not proved
 - The eviction half of "no write-back lost" is bounded. An inductive invariant for it would have
   to state where each row of the tag array lives (tag RAM, row write buffer or forwarding
   window), which ties the proof to the inside of the tag pipeline.
-- The response bound is checked only for a request alone in the slice and accepted within the
-  first six cycles after reset, in the narrow environment above. The interface specification
-  lets an entry wait 128 eligible cycles before it becomes urgent, so a bound that holds under
-  any traffic is several hundred cycles, far past the depth that the solver reaches on the whole
-  slice.
+- The response bound is checked for a request alone in the slice and accepted within the first
+  six cycles after reset (``progress``), and for the first of two reads that meet in one set
+  (``progress_meet``), in the narrow environments above. No bound is established for the second
+  of two meeting requests, or for a write that meets a read, which sleeps until the read's
+  tracker closes. Those need a depth past 35 frames, and ``bmc3`` on the whole slice took about 20
+  minutes to reach frame 32. The interface specification lets an entry wait 128 eligible cycles
+  before it becomes urgent, so a bound that holds under any traffic is several hundred cycles,
+  far past that depth.
 - The ``trk`` harness leaves the write-back entries free and the ``wb`` harness leaves the
   trackers and the read side of ``awl_axi`` out. Free inputs only add behaviour, so the proofs
   hold for the slice where the named assertions hold.
