@@ -42,9 +42,9 @@ lint-slang-syn: $(SYN_F)
 	slang -q -Werror --top $(TOP) -f $(SYN_F)
 
 # The formal harnesses, as simulation sees them and as the proofs read them
-FORMAL_SV := formal/awl_formal_check.sv formal/awl_formal_top.sv formal/awl_formal_trk.sv \
-	formal/awl_formal_wb.sv
-FORMAL_TOPS := awl_formal_top awl_formal_trk awl_formal_wb
+FORMAL_SV := formal/awl_formal_check.sv formal/awl_formal_evict.sv formal/awl_formal_top.sv \
+	formal/awl_formal_trk.sv formal/awl_formal_wb.sv
+FORMAL_TOPS := awl_formal_evict awl_formal_top awl_formal_trk awl_formal_wb
 
 lint-formal: $(RTL_F)
 	for top in $(FORMAL_TOPS); do \
@@ -98,7 +98,9 @@ mutants:
 # FORMAL
 # Proofs at 4 sets, 4 ways and 4 trackers. sby fails on a counterexample, an undecided proof,
 # an unreached cover or a time-out, and the reach tasks must fail, as the sby file says.
-FORMAL_TASKS ?= trk trk_cover wb wb_cover evict evict_reach progress progress_reach
+FORMAL_EVICT := evict evict_history evict_stored evict_p1 evict_p2 evict_p3 evict_p4 evict_p56 \
+	evict_match evict_kill evict_trk_way evict_trk_seen evict_reach
+FORMAL_TASKS ?= trk trk_cover wb wb_cover $(FORMAL_EVICT) progress progress_reach
 FORMAL_JOBS ?= $(shell nproc)
 
 formal:

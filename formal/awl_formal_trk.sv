@@ -6,11 +6,7 @@ module awl_formal_trk
     parameter int SETS       = 4,
     parameter int WAYS       = 4,
     parameter int TRACKERS   = 4,
-    parameter int WB_ENTRIES = 4,
-    // Read by the eviction tasks only.
-    /* verilator lint_off UNUSEDPARAM */
-    parameter int LINE_SPAN  = 4   // low line address bits that operations may set
-    /* verilator lint_on UNUSEDPARAM */
+    parameter int WB_ENTRIES = 4
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -405,26 +401,6 @@ module awl_formal_trk
       a_trk_in_out_kept : assert (in_out_kept);
     end
   end
-
-  // EVICTION ENVIRONMENT
-  // The bounded eviction tasks draw lines from the low LINE_SPAN bits, so that operations meet
-  // on sets and lines within the depth, and tie the requester fields to zero.
-`ifdef AWL_FORMAL_EVICT_ENV
-  always_comb begin
-    assume (i_issue_op.line[LINE_W-1:LINE_SPAN] == '0);
-    assume ((i_issue_op.src == '0) && (i_issue_op.rtag == '0) && (i_issue_op.core == '0));
-  end
-`endif
-
-  // REACH
-  // Expected to fail: a dirty line is evicted into a write-back entry.
-`ifdef AWL_FORMAL_EVICT_REACH
-  always_ff @(posedge i_clk) begin
-    if (i_rst_n) begin
-      a_reach_dirty_evict : assert (!(u_check.evict_dirty && u_check.evict_written));
-    end
-  end
-`endif
 
   // COVER
   // Two trackers open at once on one set.

@@ -617,8 +617,12 @@ module awl_tagpipe
   logic [TRACKERS-1:0]                view_valid_r;
   logic [TRACKERS-1:0][SET_IDX_W-1:0] view_set_r;
   logic [TRACKERS-1:0][WAY_IDX_W-1:0] view_way_r;
+  logic [TRACKERS-1:0]                view_open_r;
+  logic [TRACKERS-1:0][   LINE_W-1:0] view_line_r;
   logic                               view_clash;
   logic                               commit_live;
+  logic                               search_need_hit;
+  logic [    WAYS-1:0]                search_need_ways;
 
   assign commit_live = o_commit.valid && !o_commit.ret;
 
@@ -635,15 +639,33 @@ module awl_tagpipe
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       view_valid_r <= '0;
+      view_open_r  <= '0;
     end else begin
       for (int t = 0; t < TRACKERS; t++) begin
         if (commit_live && o_commit.trk_alloc && (o_commit.trk == TRK_IDX_W'(t))) begin
           view_valid_r[t] <= o_commit.trk_has_way;
+          view_open_r[t]  <= 1'b1;
           view_set_r[t]   <= o_commit.set;
           view_way_r[t]   <= o_commit.way;
+          view_line_r[t]  <= o_commit.op.line;
         end else if (i_trk_free[t]) begin
           view_valid_r[t] <= 1'b0;
+          view_open_r[t]  <= 1'b0;
         end
+      end
+    end
+  end
+
+  // A search must find every open tracker of its line and every way held in its set.
+  always_comb begin
+    search_need_hit  = 1'b0;
+    search_need_ways = '0;
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (view_open_r[t] && !i_trk_free[t] && (view_line_r[t] == o_lk_line)) begin
+        search_need_hit = 1'b1;
+      end
+      if (view_valid_r[t] && !i_trk_free[t] && (view_set_r[t] == o_lk_set)) begin
+        search_need_ways[view_way_r[t][$clog2(WAYS)-1:0]] = 1'b1;
       end
     end
   end
@@ -731,6 +753,20 @@ module awl_tagpipe
   endproperty
   assert property (p_way_in_range)
   else $error("awl_tagpipe: maintenance way outside the set");
+
+  property p_search_finds_line;
+    @(posedge i_clk) disable iff (!i_rst_n) (o_lk_valid && search_need_hit) |=> i_lk_trk_hit;
+  endproperty
+  assert property (p_search_finds_line)
+  else $error("awl_tagpipe: search missed an open tracker of its line");
+
+  property p_search_finds_ways;
+    @(posedge i_clk) disable iff (!i_rst_n) o_lk_valid |=> (($past(
+        search_need_ways
+    ) & ~i_lk_held_ways[WAYS-1:0]) == '0);
+  endproperty
+  assert property (p_search_finds_ways)
+  else $error("awl_tagpipe: search missed a way held by an open tracker");
 
   property p_issue_op_legal;
     @(posedge i_clk) disable iff (!i_rst_n)
