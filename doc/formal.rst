@@ -3,10 +3,10 @@ Formal proofs
 =============
 
 We prove the three properties of the requirements with SymbiYosys at ``SETS = 4``, ``WAYS = 4``
-and ``TRACKERS = 4``. One tracker per line and the accounting of write-back entries are proved
-for every reachable state by k-induction, each on a harness of the two units that the property
-depends on. The eviction half of "no write-back lost" and the response bound are bounded model
-checks, the first on the tag pipeline harness and the second on the whole slice.
+and ``TRACKERS = 4``. One tracker per line, the accounting of write-back entries and the eviction
+half of "no write-back lost" are proved for every reachable state by k-induction, each on a
+harness of the units that the property depends on. The response bound is a bounded model check on
+the whole slice.
 
 ``make formal`` runs every task of ``formal/awl.sby``, ``FORMAL_JOBS`` processes at a time (one
 per core by default), with work directories under ``build/formal/``. Yosys reads the RTL through
@@ -29,6 +29,11 @@ Harnesses
      - ``awl_tagpipe``, ``awl_mshr_trk``
      - the issue port under the issue rules, the partition, data bank and configuration inputs
        (free), the write-back entries (free), fill and close events under the tracker rules
+   * - ``formal/awl_formal_evict.sv``
+     - ``awl_tagpipe``
+     - the issue port under the issue rules, search results and held ways under the search rules
+       from a record of open trackers, invalidates of failed fills for trackers of that record,
+       the partition, data bank, configuration and write-back inputs (free)
    * - ``formal/awl_formal_wb.sv``
      - ``awl_mshr_wb``, ``awl_axi``
      - the commit record under the tag pipeline's write-back rules, line store readiness and
@@ -140,6 +145,71 @@ the units:
 - ``a_wb_b_ok``: a B in the ``awl_axi`` output register belongs to an issued entry that has had
   its B on the AXI port
 
+Eviction
+========
+
+The ``evict`` assertions compare each commit with the checker's shadow of the tag array, so the
+induction has to know that the tag pipeline's own copy of every row agrees with the shadow. The
+invariants therefore say where each row lives, and they name registers inside ``awl_tagpipe`` by
+hierarchical names in the harness: the contents of the tag RAM wrappers, the row write buffers,
+the forwarding window and the stage registers. A renamed register breaks the harness, and the
+proof has to be redone when the pipeline changes. The shadow in the checker stays the reference
+that the properties compare against.
+
+A row agrees with the shadow when each way has the shadow's valid bit and, if valid, its dirty
+bit and line. Parity, owner and RRPV bits are left free, so any victim choice and any parity
+repair is covered.
+
+- ``a_evict_stored_kept``, ``a_evict_wbuf_once``, ``a_evict_init_quiet``: for every set the row
+  in the bank's row write buffer, or in the tag RAM where the buffer does not hold it, agrees with
+  the shadow. A buffer never holds a row twice. During the initialization walk nothing is in
+  flight, the shadow is empty and only rows that the walk has not reached are exempt
+- ``a_evict_p1_kept``, ``a_evict_p2_kept``: the row that an operation in P1 will get (the buffer
+  hit or the RAM read data) agrees with the shadow, and the row in P2 agrees with the shadow as it
+  was before the commit in P5. The harness keeps the old state of the cell of that commit
+- ``a_evict_p3_kept``, ``a_evict_p4_kept``, ``a_evict_p4_same_kept``: the row forwarded in P3 and
+  the new row in P4 agree with the shadow after the commit in P4, and a row that P4 does not write
+  agrees with the shadow before it
+- ``a_evict_p5_kept``, ``a_evict_p6_kept``: the rows of P5 and P6 agree with the shadow where they
+  are the newest of their set
+- ``a_evict_p3_match_kept``, ``a_evict_p4_kill_kept``: P4 kills every way whose line it drops or
+  replaces, so a tag match in P3 that no window entry killed is a match on the forwarded row
+- ``a_evict_history_kept``, ``a_evict_history_distinct``, ``a_evict_eq_kept``: the harness's
+  record of the last six issues agrees with the stage registers of P1 to P5 and the commit, each
+  operation in it is legal, the issue rule holds between every two of them, and the set compares
+  of P3 name exactly the window entries of its set
+- ``a_evict_trk_way_kept``, ``a_evict_trk_err_kept``: the way of an open tracker holds its line,
+  clean, or has been dropped, and a tracker whose fill failed is open and has a way
+- ``a_evict_trk_p2_seen``, ``a_evict_trk_p3_seen``: the searches of the operations in P2 and P3
+  found every open tracker of their line and every way held in their set, except a way allocated
+  by the commit in P5, which the window shows
+- ``a_evict_window_p4_kept``, ``a_evict_in_kept``, ``a_evict_alloc_free``: the window entry of P4
+  matches its commit, every invalidate of a failed fill in P1 to P4 names a tracker that waits for
+  it with its line and way, and an allocation takes a free tracker
+
+The tracker invariants carry the one case that is not local to the row: the invalidate of a failed
+fill drops a way without a write-back. That way is clean because no write hits it and no
+allocation takes it while its tracker is open.
+
+The harness stands in for ``awl_mshr_trk`` with a record of open trackers (line, set, way and
+whether the tracker has a way), written by the commits that allocate them. A tracker may close in
+any cycle, and one with a way may fail its fill, after which it stays open until the live commit
+of its invalidate. Search results and held ways are free inputs that must include, one cycle after
+the search, every open tracker of the line and every way that an open tracker holds in the set.
+Extra hits and held ways are allowed because they only return or narrow a decision. The proof
+therefore does not depend on the inside of ``awl_mshr_trk``.
+
+The invariants are split into eleven groups. Each of the tasks ``evict_history``,
+``evict_stored``, ``evict_p1``, ``evict_p2``, ``evict_p3``, ``evict_p4``, ``evict_p56``,
+``evict_match``, ``evict_kill``, ``evict_trk_way`` and ``evict_trk_seen`` proves one group by
+k-induction, and
+``evict`` proves the three properties. Every one of these tasks assumes that all groups held in
+every earlier cycle. This is sound because together the tasks prove each group in each cycle from
+the groups in the cycles before it, so by induction over time every group holds in every reachable
+state. One task with every group asserted did not finish in 15 minutes with yices or in 10
+minutes with bitwuzla, at an induction length of 2 and with the groups as they are now, and yices
+had not finished a single group after 5 minutes. The eviction tasks therefore use bitwuzla.
+
 Assumptions
 ===========
 
@@ -178,6 +248,20 @@ top-level tests check it.
        command taken or a fill error
      - ``awl_mshr_trk`` ``p_fill_expected``, ``p_close_expected``, in the receiving unit, because
        the tracker states are not visible in ``awl_axi`` and ``awl_data``
+   * - ``evict``
+     - the issue rules of ``trk`` (issue after the initialization walk, to an open bank, one
+       non-maintenance operation per line in P1 to P4, legal opcodes and ways)
+     - as for ``trk``
+   * - ``evict``
+     - a search hits every open tracker of its line and reports every way that an open tracker
+       holds in its set, one cycle later
+     - ``awl_tagpipe`` ``p_search_finds_line``, ``p_search_finds_ways``, from the unit's own
+       record of the allocations and of ``i_trk_free``
+   * - ``evict``
+     - an ``OP_FILL_ERR`` operation names a tracker that failed its fill with a way, with that
+       tracker's line and way, and the tracker stays open until the live commit of it
+     - ``awl_mshr_trk`` ``p_invalidate_expected`` and ``p_invalidate_matches``: the tracker waits
+       at the commit, and the commit carries its line and way
    * - ``wb``
      - an allocation takes a free entry, never a second entry for a line, and a forward reads a
        busy full-line entry of its line whose count is not at its maximum
@@ -200,8 +284,8 @@ top-level tests check it.
      - the watched request's source and tag not reused on its answer channel until it is answered
      - the interface specification
 
-The eviction tasks add that an issued line lies in the low ``LINE_SPAN = 4`` bits, so that 16
-lines meet on the 4 sets within the depth, and that source, tag and core are zero.
+The ``evict_reach`` task adds that an issued line lies in the low ``LINE_SPAN = 4`` bits, so
+that 16 lines meet on the 4 sets within its depth. The proof tasks take every line.
 
 Progress environment
 ====================
@@ -270,19 +354,26 @@ Results
      - a B received, 11, an entry freed after its B and taken again, 13
      - 14 min 1 s
    * - ``evict``
-     - ``abc bmc3``
-     - 10
+     - ``smtbmc bitwuzla``, k-induction
+     - 2
      - none
-     - no counterexample, bounded
+     - proved
      - ``evict_reach``
-     - 13 min 30 s
+     - 1 min 27 s, alone
+   * - ``evict_history`` to ``evict_trk_seen`` (11 tasks)
+     - ``smtbmc bitwuzla``, k-induction
+     - 2
+     - none
+     - proved
+     - ``evict_reach``
+     - 44 s to 4 min 39 s, alone
    * - ``evict_reach``
      - ``abc bmc3``
      - 10
      - none
      - fails as expected
      - a dirty line evicted into a write-back entry, 7
-     - 13 min 33 s
+     - 14 min 18 s
    * - ``progress``
      - ``abc bmc3``
      - 30
@@ -303,6 +394,49 @@ other jobs kept its load average near 30, and they include the wait for a free p
 whole run took 17 min 2 s. Run alone with ``time`` on the same machine, ``trk`` took 1 min 40 s of
 CPU time, ``wb`` 20 s and ``progress`` 4 min 7 s, model builds included. The target has not been
 timed on an idle machine, where these figures suggest about five minutes with one task per core.
+
+The eviction tasks were added later and timed separately. ``make formal FORMAL_TASKS="trk
+trk_cover evict evict_history evict_stored evict_p1 evict_p2 evict_p3 evict_p4 evict_p56
+evict_match evict_kill evict_trk_way evict_trk_seen evict_reach" FORMAL_JOBS=3`` passed in 14 min
+21 s with 502 s of CPU time in all, at a load average near 35 (the ``evict_reach`` wall time above
+is from this run). The proof tasks were then run one at a time with ``time`` at a load average
+near 30:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - CPU time
+     - Wall time
+   * - ``evict``
+     - 16 s
+     - 1 min 27 s
+   * - ``evict_history``
+     - 12 s
+     - 1 min 0 s
+   * - ``evict_stored``
+     - 15 s
+     - 1 min 7 s
+   * - ``evict_p1``
+     - 11 s
+     - 44 s
+   * - ``evict_p2``
+     - 13 s
+     - 50 s
+   * - ``evict_p3``
+     - 32 s
+     - 2 min 23 s
+   * - ``evict_p4``
+     - 18 s
+     - 1 min 18 s
+   * - ``evict_p56``
+     - 15 s
+     - 1 min 2 s
+   * - ``evict_match``
+     - 60 s
+     - 4 min 39 s
+
+``evict_kill``, ``evict_trk_way``, ``evict_trk_seen`` and ``evict_reach`` were not timed alone.
 
 An induction length of ``k`` means that the assertions holding in ``k`` consecutive states imply
 them in the next. A bounded task with depth ``D`` checks ``D`` cycles,
@@ -330,13 +464,10 @@ property reads, and it would let a waiting read miss send its AR before the B. T
 asserted in simulation (``p_no_read_behind_write`` of ``awl_mshr``) and is not one of the proved
 properties.
 
-Wider bounded checks did not finish in the time allowed per task, on the loaded machine:
-
-- the slice with two requests outstanding, ``RSP_BOUND = 24`` and ``WATCH_BY = 4`` (depth 30
-  needed) reached frame 26 after 188 seconds of ``bmc3``, each frame taking about 1.7 times the
-  one before, and was stopped
-- the eviction check without the line span limit reached frame 9 after 40 seconds, and with it
-  frame 9 after 28 seconds. Frame 10 had not finished two minutes later in either run
+A wider bounded check did not finish in the time allowed per task, on the loaded machine. The
+slice with two requests outstanding, ``RSP_BOUND = 24`` and ``WATCH_BY = 4`` (depth 30 needed)
+reached frame 26 after 188 seconds of ``bmc3``, each frame taking about 1.7 times the one before,
+and was stopped.
 
 Simulation
 ==========
@@ -359,9 +490,10 @@ other tests were not run with these assertions.
 Not proved
 ==========
 
-- The eviction half of "no write-back lost" is bounded. An inductive invariant for it would have
-  to state where each row of the tag array lives (tag RAM, row write buffer or forwarding
-  window), which ties the proof to the inside of the tag pipeline.
+- The eviction proof covers ``awl_tagpipe`` with the trackers replaced by the record described
+  under "Eviction". It holds for the slice where ``p_search_finds_line``,
+  ``p_search_finds_ways``, ``p_invalidate_expected`` and ``p_invalidate_matches`` hold, which
+  the top-level tests check but nothing proves.
 - The response bound is checked only for a request alone in the slice and accepted within the
   first six cycles after reset, in the narrow environment above. The interface specification
   lets an entry wait 128 eligible cycles before it becomes urgent, so a bound that holds under

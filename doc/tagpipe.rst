@@ -206,6 +206,9 @@ Assertions
        its allocations
    * - ``p_row_is_forward_plus_change``
      - the row written equals the forwarded row outside the ways this operation changed
+   * - ``p_search_finds_line``, ``p_search_finds_ways``
+     - a search result hits every tracker of its line and reports every way held in its set, from
+       the unit's own record of allocations and of ``i_trk_free``
    * - ``p_way_in_range``
      - maintenance and fill error ways exist
    * - ``p_no_overflow``, ``p_one_copy_per_row``, ``p_no_access_in_init`` (``awl_tagpipe_wbuf``)
