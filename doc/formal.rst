@@ -202,13 +202,13 @@ therefore does not depend on the inside of ``awl_mshr_trk``.
 The invariants are split into eleven groups. Each of the tasks ``evict_history``,
 ``evict_stored``, ``evict_p1``, ``evict_p2``, ``evict_p3``, ``evict_p4``, ``evict_p56``,
 ``evict_match``, ``evict_kill``, ``evict_trk_way`` and ``evict_trk_seen`` proves one group by
-k-induction, and
-``evict`` proves the three properties. Every one of these tasks assumes that all groups held in
-every earlier cycle. This is sound because together the tasks prove each group in each cycle from
-the groups in the cycles before it, so by induction over time every group holds in every reachable
-state. One task with every group asserted did not finish in 15 minutes with yices or in 10
-minutes with bitwuzla, at an induction length of 2 and with the groups as they are now, and yices
-had not finished a single group after 5 minutes. The eviction tasks therefore use bitwuzla.
+k-induction, and ``evict`` proves the three properties. Every one of these tasks assumes that all
+groups held in every earlier cycle. This is sound because together the tasks prove each group in
+each cycle from the groups in the cycles before it, so by induction over time every group holds in
+every reachable state. With an earlier and slightly weaker set of these invariants, one task with every group
+asserted had not finished after 15 minutes with yices or 10 minutes with bitwuzla at an induction
+length of 2, and yices had not finished a single group after 5 minutes where bitwuzla took 33
+seconds. The eviction tasks therefore use bitwuzla.
 
 Assumptions
 ===========
