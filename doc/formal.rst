@@ -458,6 +458,14 @@ induction step, because the base case of length 5 or 4 is too short to reach the
 - a write-back entry goes from ``ENTRY_DATA_READY`` to ``ENTRY_DRAINING`` on its AW, skipping
   the wait for B: ``wb`` fails on ``a_wb_entry_ok``
 
+Two faults in ``awl_tagpipe_decide`` were tried against the eviction tasks in the same way, and
+both are caught by the induction step of length 2:
+
+- a dirty victim no longer reads its line into the write-back entry (``bank_rd_wb`` set by
+  maintenance only): ``evict`` fails on ``a_wb_evict_written``
+- the victim may be a way held by a tracker (``cand = base``): ``evict_trk_way`` fails on
+  ``a_evict_trk_way_kept``
+
 A third fault, which raised the release of write-back entry 1 in ``ENTRY_ISSUED`` without its B,
 left ``wb`` passing. It changes only ``o_release`` and ``o_evt_free``, which no write-back
 property reads, and it would let a waiting read miss send its AR before the B. That ordering is
