@@ -495,6 +495,11 @@ small configuration (16 sets, 4 ways, 8 trackers, 4 write-back entries), built w
 and with ``TB_CXX_OPT=-O0``. All nine passed and no assertion fired. The full-size build and the
 other tests were not run with these assertions.
 
+After adding ``p_search_finds_line`` and ``p_search_finds_ways`` to ``awl_tagpipe`` we ran
+``dv/unit/tagpipe/run.sh`` in the ``small`` and ``formal_size`` configurations (seed 1, without
+coverage). All 48 tests passed and neither assertion fired. The top-level tests have not been run
+with these two assertions.
+
 Not proved
 ==========
 
