@@ -193,6 +193,47 @@ mapping with a 2,083 ps target. It gave the same netlist size and the same slack
      - 663,212
      - 77,780
      - 416
+   * - fifth, line buffers in RAM
+     - -46,910
+     - -32,764,710
+     - 2,337, in ``awl_data``, ``awl_ingress`` and ``awl_axi``
+     - -7
+     - 526,292
+     - 55,093 in the units
+     - 480
+   * - sixth, one RAM per beat and tracker payload in RAM
+     - -440
+     - -1,088,450
+     - 3,615, in ``awl_mshr`` (3,608) and ``awl_ingress`` (7)
+     - -7
+     - 498,011
+     - 51,510 in the units
+     - 484
+
+The fifth run timed the RTL with the line buffers in RAM, each line buffer one RAM with a per-bit
+write mask that selected the beat. The beat flop then drove the write mask of every macro column:
+one inverter on 512 mask pins of the fill buffer copies (2,560 fF, 47 ns), the R beat flop of
+``awl_axi`` on 514 loads, and the beat flop of each write-data buffer of ``awl_ingress`` on
+1,312. Buffering does not rescue this before placement: ``repair_design`` on the unplaced netlist
+resized 35 gates and inserted no buffer, and left the worst slack at -11,722 ps. Each of those
+buffers is now one RAM per beat, written by its beat's enable (``ALWAYS_MACROS`` keeps the
+halves in macros), so no mask follows the beat.
+
+The sixth run has the per-beat RAMs and the tracker payload RAM of ``awl_mshr``. The mask paths
+are gone, and two groups fail:
+
+- 3,608 endpoints in the tracker state of ``awl_mshr``, worst -440 ps, from the forwarding window
+  of ``awl_tagpipe`` (``win_trk_r``) through the commit decode to the per-tracker update. About
+  800 ps of decode ends on one AND gate that drives 65 loads (294 fF, 2,089 ps slew, 979 ps), a
+  net that the synthesized netlist leaves unbuffered. The same path had +462 ps before the
+  tracker change. Buffering at placement, or a register on the decoded commit, is the fix to try
+  next; neither was run.
+- 7 endpoints of the credit counters of ``awl_ingress`` (``owed_r``), worst -318 ps, from
+  ``i_creq_opcode``. The same path had +124 ps in the fourth run with the same RTL, so the
+  difference is the mapping of this run.
+
+The other units pass with 56 ps or more (``awl_data`` +56 ps, the port path ``i_axi_rid`` to
+``o_axi_rready`` +56 ps, ``awl_tagpipe`` +249 ps).
 
 Worst setup path ending in each unit in the second run:
 
@@ -367,61 +408,60 @@ also synthesized alone as the top (``AWL_TOP``), as ``make pnr`` does.
      - 60
      -
 
+The table is from before the line buffers moved into RAM. The same hierarchical synthesis of the
+RTL with the line buffers in RAM, one RAM per line (``make netlist-check``), gave 409,802 cells.
+
 Layout decision
 ---------------
 
 The 256-set slice is past 40,000 cells, so ``make pnr`` takes the units one at a time at the
-256-set parameters. A unit must also fit one layout on a 24 GB machine, about 60,000 cells.
-``awl_cfg``, ``awl_axi``, ``awl_stash`` and ``awl_part`` are under that size and are laid out
-whole. The other four are over it because of state held in flops:
-
-- ``awl_data`` keeps the 16 fill buffers and the 16-line write-back line store in flops
-  (``awl_data_fill`` 67,476 cells and ``awl_data_store`` 58,013 cells at 256 sets), beside four
-  bank response FIFOs and the tiling logic of the RAM wrapper.
-- ``awl_ingress`` keeps the line data of the WB and ST classes in flops, 25,607 cells for each
-  class buffer.
-- ``awl_mshr`` keeps 64 trackers with their reader lists in flops.
-- ``awl_tagpipe`` holds whole 16-way tag rows in flops at every stage, in the forwarding window
-  and in the four row write buffers (about 10,000 cells each).
-
-The line buffers of ``awl_data`` and ``awl_ingress`` are wide, written a line at a time and read
-a beat at a time, so they are moving into RAM. A unit still past 60,000 cells after that is laid
-out by its sub-modules, with ``AWL_TOP`` naming the sub-module.
-
-The synthesis of ``make netlist-check`` keeps every module over about 1,000 gate equivalents,
-so its report gives the sub-module sizes inside the 256-set slice (550,350 cells in all). For
-the two units that are not changing now:
+256-set parameters. A unit must also fit one layout on a 24 GB machine, about 60,000 cells. The
+line buffers moved into RAM, and ``awl_mshr`` moved its tracker payload into RAM (the tracker unit
+note). Synthesized alone at 256 sets (``make pnr-synth-<module>``), the units that were past the
+limit now measure:
 
 .. list-table::
    :header-rows: 1
 
    * - Module
-     - Cells in the slice
-   * - ``awl_tagpipe``, its own logic
-     - 17,467
-   * - ``awl_tagpipe_decide``
-     - 12,958
-   * - ``awl_tagpipe_wbuf``, each of four
-     - 9,990
-   * - ``awl_tagpipe_keys``
-     - 5,144
-   * - ``awl_mshr_trk``
-     - 72,683
-   * - ``awl_mshr_wb``
-     - 6,396
+     - Cells alone
+     - Laid out
+   * - ``awl_data``
+     - 128,190
+     - by its sub-modules
+   * - ``awl_data_bank``, one of four
+     - 24,505
+     - whole
+   * - ``awl_data_fill``
+     - 12,664
+     - whole
+   * - ``awl_data_store``
+     - 9,633
+     - whole
+   * - ``awl_data_rsp``
+     - 3,776
+     - whole
+   * - ``awl_ingress``
+     - 53,251
+     - whole
+   * - ``awl_mshr``
+     - 46,229 (75,678 before the payload RAM)
+     - whole
+   * - ``awl_tagpipe``
+     - 79,615
+     - not yet
 
-Every sub-module of ``awl_tagpipe`` fits one layout, the largest being ``awl_tagpipe_decide``.
-None of them has been laid out yet. Note that laying out the sub-modules leaves the stage
-registers of ``awl_tagpipe`` itself (17,467 cells) without a layout of their own.
-
-``awl_mshr`` cannot be laid out that way today. Synthesized alone at 256 sets (``make
-pnr-synth-awl_mshr_trk``), ``awl_mshr_trk`` is 72,190 cells with 8,705 flops, and its only
-sub-modules are three small ``awl_mshr_pick`` arbiters. Its state is 64 tracker records, each
-written and read through a tracker index and partly compared on every lookup. The reader lists
-(3,584 flops, four 14-bit readers per tracker) and the line addresses (2,688 flops, searched by
-line on every lookup) are the bulk of it. The reader lists are under the 4,096 bits above which the
-RAM wrapper maps an array onto macros, and the line addresses are searched every cycle, which a
-RAM cannot do, so the unit needs an RTL change before it can be laid out. ``awl_mshr_wb`` is 6,881 cells alone.
+The ``awl_data``, ``awl_ingress`` and ``awl_tagpipe`` figures are from the RTL with one line
+buffer RAM per line, before the split by beat, and the ``awl_mshr`` figure is from the tracker
+change. ``awl_data`` is laid out as its four kinds of sub-module, one bank standing for all four,
+which leaves about 4,000 cells of its own arbiters and FIFOs without a layout. ``awl_tagpipe``
+is still past the limit because it holds whole 16-way tag rows of 720 bits in its stage
+registers, its forwarding window and two slots of each of its four row write buffers. Its own
+logic is about 17,500 cells, so laying out only its sub-modules would leave that out, and
+``awl_tagpipe_decide`` and ``awl_tagpipe_keys`` have no clock, so they cannot be laid out alone.
+A change that keeps one slot per write buffer and only the state bits in most window entries
+brings it to 53,168 cells; it is not part of this release, because the eviction proof names the
+registers it changes (the note "Formal proofs").
 
 Unit layouts
 ------------
@@ -519,18 +559,24 @@ quiescent checks still run. ``dv/netlist/run.sh`` then runs two checks:
 The target runs outside CI because the synthesis alone takes one to three hours on a shared
 machine and the netlist build is several times the RTL build.
 
-On the 256-set netlist of the current RTL (550,350 cells), the start from X passed: all 19
-control outputs were 0 or 1 in each of the 200 cycles. Icarus took 270 s and 5.7 GB to compile
-the netlist and 470 s to run. The Verilator build and ``smoke_paths`` have not been run on it.
-The testbench with ``AWL_NETLIST`` passes Verilator's lint on the RTL at 256 sets, where the
-same unit ports exist.
+On the 256-set netlist of the RTL before the line buffers moved into RAM (550,350 cells), the
+start from X passed: all 19 control outputs were 0 or 1 in each of the 200 cycles. Icarus took
+270 s and 5.7 GB to compile the netlist and 470 s to run.
+
+On the netlist with the line buffers in RAM, one RAM per line (409,802 cells, 38 minutes of
+synthesis), the start from X passed again. The Verilator build for ``smoke_paths`` first stopped
+on the free lists: synthesis dissolves ``awl_mshr``, whose two sub-modules keep escaped names
+(``\u_mshr.u_trk``), which the testbench now reads. The second build was killed by the kernel's
+out-of-memory handler at 10 GB, after 100 minutes in Verilator's front end, on a machine that
+was also running a CI run, three layouts and a synthesis. ``smoke_paths`` has not run on a
+netlist, so ``make netlist-check`` has not passed.
 
 Not run
 =======
 
 - Timing of the 256-set slice as a whole.
-- Layout of ``awl_data``, ``awl_ingress``, ``awl_mshr`` and ``awl_tagpipe``, which are past
-  60,000 cells, and of any sub-module.
+- Layout of ``awl_tagpipe`` and ``awl_ingress``, and layouts that finished routing for
+  ``awl_stash``, ``awl_part`` and the sub-modules of ``awl_data``.
 - Clock tree, hold repair and routing of the full-size slice. Its hold figure is before clock
   tree synthesis.
 - ``smoke_paths`` on the netlist, and so ``make netlist-check`` to its end.
