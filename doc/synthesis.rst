@@ -500,21 +500,55 @@ Slack is after routing with extracted parasitics and a propagated clock.
    * - ``awl_stash``
      -
      -
+     - 7,467 after the first detailed routing pass
+     - +0.55 setup after global routing in an earlier run
      -
-     - +0.55 setup after global routing
-     -
-     - not finished, in detailed routing
-     - more than 2 hours on a loaded machine
+     - stopped in detailed routing, twice
+     - more than 2 hours each on a loaded machine
    * - ``awl_part``
      -
      -
      -
      - +69 setup after global routing
      -
-     - not finished, in detailed routing
+     - stopped in detailed routing
      - more than 2 hours on a loaded machine
+   * - ``awl_data_bank``
+     -
+     -
+     -
+     -
+     -
+     - first run stopped in clock tree synthesis (DPL-0036), second stopped in detailed routing
+     - about 2 hours for the second run up to detailed routing
+   * - ``awl_data_rsp``
+     -
+     -
+     -
+     -
+     -
+     - first run stopped in pin placement (PPL-0024), second in detailed routing at the stop
+     -
+   * - ``awl_ingress``
+     -
+     -
+     -
+     -
+     -
+     - stopped in macro placement to free the machine
+     -
 
-``awl_stash`` and ``awl_part`` were laid out two at a time with two threads each, on a machine
+The first ``awl_data_bank`` layout failed in clock tree synthesis. The macro placer had packed
+the eight ``fakeram7_256x256`` macros of the bank along the bottom edge with the default 2 um
+halo, and a ``BUFx24`` leaf buffer placed at their clock pins found no legal site within reach,
+because the gaps between the macros were narrower than the cell. The halo is now 7 um. The first
+``awl_data_rsp`` layout failed in pin placement, because its 3,467 ports did not fit on the
+161 um perimeter of a die sized at 40% utilization for its 3,776 cells. Its die is now sized at
+8% (``AWL_UTILIZATION_awl_data_rsp`` in ``syn/config.mk``). The second layouts of ``awl_stash``
+and ``awl_data_bank`` were stopped in detailed routing, after about two hours, so that the CI run
+had the machine.
+
+``awl_stash`` and ``awl_part`` were first laid out two at a time with two threads each, on a machine
 shared with other builds (load average near 30 on 8 cores), which is why global routing alone
 took about an hour. The tight path of ``awl_stash`` starts at the ``i_slot_release_slot`` port,
 which has a 600 ps input budget, and runs through the slot release and the hint queue line match
