@@ -136,10 +136,24 @@ fault changes.
   each task is not known. The tasks ended after 12 minutes (``wb``), 18 (``wb_cover``), 21
   (``evict``, ``evict_reach``), 31 (``trk_cover``), 37 (``trk``) and 38 (``progress``,
   ``progress_reach``).
-- The CPU time of the top-level runs has not been measured, so neither the CPU total of a CI run
-  nor its time on 2 cores is known.
-- No run with ``JOBS=2`` has been made, so the 2-core aim is not shown to be met, and neither
-  are the two aims on 8 cores.
+- The last ``.ci/run`` of this release, with ``JOBS=8`` on a clean clone with an empty HOME,
+  passed in 55.9 minutes and 207.6 CPU minutes (user and system time) on the shared 8-core
+  machine. Its load average was 21 at the start, from a synthesis, three layouts and a netlist
+  build beside it, and fell to about 5 by the end, after two of the layouts were stopped. The
+  first step (lint, elaboration, ``make test`` and ``make mutants`` on one jobserver) took 52.5
+  minutes and 187.2 CPU minutes. Within it ``make test`` took 49.8 minutes and 73.7 CPU minutes
+  for 103 jobs: the full-size coverage build 37.8 minutes of wall time (1,458 CPU seconds), the
+  small one 34.4 minutes (1,380), ``maint_bound`` 397 CPU seconds, ``random_traffic_full`` 107
+  for seed 6, and the other top-level runs under 30 seconds each. ``make mutants`` took 111.3 CPU
+  minutes, of which 71.6 went to three top-level rows (``M21``, ``M27``, ``M32``, about 1,430
+  CPU seconds each) that compiled in full, and 14.6 to ``M05``. ``make formal`` with 8 jobs took
+  192 seconds and 20.2 CPU minutes, and ``make coverage`` 8 seconds.
+- The three rows compiled in full because a row waits on the lock file of a top-level build
+  only if the file exists, and on a clean clone the mutant rows start before ``make test`` has
+  created it. Running ``make mutants`` after ``make test`` instead of beside it would remove
+  that cost, at the price of the overlap on 8 cores. This has not been done.
+- No run with ``JOBS=2`` has been made. At 207.6 CPU minutes a 2-core run would need at least
+  104 minutes, past the 90-minute aim, and the two aims on 8 cores are missed too.
 
 The C++ optimization level was left at Verilator's default (``-Os`` for the model). The largest
 file of the full-size coverage build (``Vtb_top___024root__29.cpp``, 3.2 MB) compiled in 15 CPU
