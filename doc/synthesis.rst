@@ -468,7 +468,10 @@ Unit layouts
 
 Each unit is laid out alone at 256 sets through the flow's ``finish`` target with ``AWL_TOP``
 set to the unit, ``AWL_SETS=256`` and two threads, and then checked by ``syn/pnr_report.tcl``.
-Slack is after routing with extracted parasitics and a propagated clock.
+Slack is after routing with extracted parasitics and a propagated clock. The die of
+``awl_data_rsp`` is sized for its pins, so the flow filled it with 22,619 decap cells. The report
+counted them until it was changed to leave decaps out with taps and fillers, and its figure in
+the table is the count without them.
 
 .. list-table::
    :header-rows: 1
@@ -522,13 +525,13 @@ Slack is after routing with extracted parasitics and a propagated clock.
      - first run stopped in clock tree synthesis (DPL-0036), second stopped in detailed routing
      - about 2 hours for the second run up to detailed routing
    * - ``awl_data_rsp``
-     -
-     -
-     -
-     -
-     -
-     - first run stopped in pin placement (PPL-0024), second in detailed routing at the stop
-     -
+     - 6,923
+     - 0
+     - 0
+     - 180 / 48
+     - 321 / 31
+     - passed (second run; the first stopped in pin placement, PPL-0024)
+     - 45 minutes of flow steps on a loaded machine
    * - ``awl_ingress``
      -
      -

@@ -6,10 +6,10 @@ read_spef $::env(RESULTS_DIR)/6_final.spef
 set failures [list]
 
 # CELLS
-# Taps and fillers are left out of the count.
+# Taps, fillers and decaps are left out of the count.
 set cells 0
 foreach inst [[ord::get_db_block] getInsts] {
-  if { ![regexp {^(TAPCELL|FILLER)} [[$inst getMaster] getName]] } {
+  if { ![regexp {^(TAPCELL|FILLER|DECAP)} [[$inst getMaster] getName]] } {
     incr cells
   }
 }
