@@ -469,9 +469,9 @@ Unit layouts
 Each unit is laid out alone at 256 sets through the flow's ``finish`` target with ``AWL_TOP``
 set to the unit, ``AWL_SETS=256`` and two threads, and then checked by ``syn/pnr_report.tcl``.
 Slack is after routing with extracted parasitics and a propagated clock. The die of
-``awl_data_rsp`` is sized for its pins, so the flow filled it with 22,619 decap cells. The report
-counted them until it was changed to leave decaps out with taps and fillers, and its figure in
-the table is the count without them.
+``awl_data_rsp`` is sized for its pins, so the flow filled it with 22,619 decap cells. The report of
+that run counted them (29,542 cells). The table gives the count without them, read from the
+routed database, and ``syn/pnr_report.tcl`` now leaves decaps out with taps and fillers.
 
 .. list-table::
    :header-rows: 1
