@@ -148,12 +148,21 @@ fault changes.
   minutes, of which 71.6 went to three top-level rows (``M21``, ``M27``, ``M32``, about 1,430
   CPU seconds each) that compiled in full, and 14.6 to ``M05``. ``make formal`` with 8 jobs took
   192 seconds and 20.2 CPU minutes, and ``make coverage`` 8 seconds.
-- The three rows compiled in full because a row waits on the lock file of a top-level build
-  only if the file exists, and on a clean clone the mutant rows start before ``make test`` has
-  created it. Running ``make mutants`` after ``make test`` instead of beside it would remove
-  that cost, at the price of the overlap on 8 cores. This has not been done.
-- No run with ``JOBS=2`` has been made. At 207.6 CPU minutes a 2-core run would need at least
-  104 minutes, past the 90-minute aim, and the two aims on 8 cores are missed too.
+- The three rows that compiled in full were taken to have started before ``make test`` had
+  created the lock file that a row waits on, so ``.ci/run`` now runs ``make mutants`` after
+  ``make test``. The next run showed that this was not the cause.
+- That run, of the same RTL with ``make mutants`` after ``make test``, on a clean clone with an
+  empty HOME and ``JOBS=8``, on the 8-core machine with no other work, passed in 37.1 minutes
+  and 228.7 CPU minutes. Lint, elaboration and ``make test`` took 16.3 minutes and 88.2 CPU
+  minutes, ``make test`` alone 16.3 minutes and 86.5 CPU minutes for 103 jobs. ``make mutants``
+  took 16.5 minutes and 117.6 CPU minutes, ``make formal`` 4.1 minutes and 22.7 CPU minutes,
+  ``make coverage`` 6 seconds. ``M21``, ``M27`` and ``M32`` again compiled in full (1,496, 1,476
+  and 1,493 CPU seconds) with the builds of ``make test`` already in the cache, so the cache does
+  not serve these three faults, for a reason not yet examined. ``M05`` took 926 CPU seconds and
+  every other row 243 or less.
+- No run with ``JOBS=2`` has been made. At 228.7 CPU minutes a 2-core run would need at least
+  115 minutes, past the 90-minute aim and close to the 120 minutes after which CI fails, and the
+  two aims on 8 cores are missed too (37.1 and 16.3 minutes against 30 and 10).
 
 The C++ optimization level was left at Verilator's default (``-Os`` for the model). The largest
 file of the full-size coverage build (``Vtb_top___024root__29.cpp``, 3.2 MB) compiled in 15 CPU
