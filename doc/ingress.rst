@@ -32,6 +32,9 @@ it, and issues at most one operation per cycle into P0. It is built from these m
      - credits owed and returned per class
    * - ``awl_ingress_wdata``
      - line data buffer of one write class, filled in request order
+   * - ``awl_ingress_pkg``
+     - the lowest set bit and the index of a one-hot bit of an entry vector, used by
+       ``awl_ingress_accept`` and ``awl_ingress_answer``
 
 Entries
 =======

@@ -1,4 +1,5 @@
 rtl/awl_pkg.sv
+rtl/awl_ingress_pkg.sv
 rtl/awl_data_pkg.sv
 rtl/awl_mshr_pkg.sv
 rtl/prim/awl_fifo.sv

@@ -1,6 +1,7 @@
 // Request ports: decode, misroute check, entry allocation and the same-line predecessor.
 module awl_ingress_accept
   import awl_pkg::*;
+  import awl_ingress_pkg::*;
 #(
     parameter int ENTRIES = 40,
     parameter int REQUESTS = 32,
@@ -85,29 +86,6 @@ module awl_ingress_accept
 
   localparam int ENTRY_W = $clog2(ENTRIES);
 
-  function automatic logic [ENTRIES-1:0] lowest(input logic [ENTRIES-1:0] vector);
-    logic [ENTRIES-1:0] first;
-    logic               found;
-    first = '0;
-    found = 1'b0;
-    for (int i = 0; i < ENTRIES; i++) begin
-      if (vector[i] && !found) begin
-        first[i] = 1'b1;
-        found = 1'b1;
-      end
-    end
-    return first;
-  endfunction
-
-  function automatic logic [ENTRY_W-1:0] index_of(input logic [ENTRIES-1:0] one_hot);
-    logic [ENTRY_W-1:0] index;
-    index = '0;
-    for (int i = 0; i < ENTRIES; i++) begin
-      if (one_hot[i]) index |= ENTRY_W'(i);
-    end
-    return index;
-  endfunction
-
   // CORE PORT
   logic                   core_fire;
   logic                   core_write;
@@ -129,11 +107,11 @@ module awl_ingress_accept
   assign core_misroute = i_misroute_en && (slice_of(core_line) != i_slice_id);
   assign core_err = core_misroute || (i_creq_opcode == OPC_RESERVED);
   assign core_class = core_write ? MASK_WB : MASK_RD;
-  assign core_alloc = lowest(i_free & core_class);
+  assign core_alloc = entry_vector#(ENTRIES)::lowest(i_free & core_class);
   assign o_acc_core = core_fire ? core_alloc : '0;
   assign core_pred_cand = i_open & i_tail & core_same & core_class;
   assign core_pred_valid = (core_pred_cand != '0) && !core_err;
-  assign core_pred = index_of(core_pred_cand);
+  assign core_pred = entry_vector#(ENTRIES)::index_of(core_pred_cand);
 
   always_comb begin
     core_op = '0;
@@ -168,11 +146,11 @@ module awl_ingress_accept
   assign stash_legal = (i_sreq_opcode == OPC_WRITE_FULL) || (i_sreq_opcode == OPC_WRITE_PART);
   assign stash_misroute = i_misroute_en && (slice_of(stash_line) != i_slice_id);
   assign stash_err = stash_misroute || !stash_legal;
-  assign stash_alloc = lowest(i_free & MASK_ST);
+  assign stash_alloc = entry_vector#(ENTRIES)::lowest(i_free & MASK_ST);
   assign o_acc_stash = stash_fire ? stash_alloc : '0;
   assign stash_pred_cand = i_open & i_tail & stash_same & MASK_ST;
   assign stash_pred_valid = (stash_pred_cand != '0) && !stash_err;
-  assign stash_pred = index_of(stash_pred_cand);
+  assign stash_pred = entry_vector#(ENTRIES)::index_of(stash_pred_cand);
 
   // The reserved mode value 3 behaves as LLC plus hint.
   assign stash_hint_mode = (i_stash_mode != STASH_OFF) && (i_stash_mode != STASH_LLC);
@@ -197,16 +175,16 @@ module awl_ingress_accept
   logic               in_pred_valid;
   logic [ENTRY_W-1:0] in_pred;
 
-  assign mt_alloc = lowest(i_free & MASK_MT);
+  assign mt_alloc = entry_vector#(ENTRIES)::lowest(i_free & MASK_MT);
   assign o_mt_ready = i_run && (mt_alloc != '0);
   assign o_acc_mt = (i_mt_valid && o_mt_ready) ? mt_alloc : '0;
 
-  assign in_alloc = lowest(i_free & MASK_IN);
+  assign in_alloc = entry_vector#(ENTRIES)::lowest(i_free & MASK_IN);
   assign o_in_ready = i_run && (in_alloc != '0);
   assign o_acc_in = (i_in_valid && o_in_ready) ? in_alloc : '0;
   assign in_pred_cand = i_open & i_tail & in_same & MASK_IN;
   assign in_pred_valid = (in_pred_cand != '0);
-  assign in_pred = index_of(in_pred_cand);
+  assign in_pred = entry_vector#(ENTRIES)::index_of(in_pred_cand);
 
   assign o_tail_taken = ((core_fire && core_pred_valid) ? core_pred_cand : '0) |
                       ((stash_fire && stash_pred_valid) ? stash_pred_cand : '0) |
@@ -239,7 +217,7 @@ module awl_ingress_accept
   assign o_core_line = core_line;
   assign o_core_pred_valid = core_pred_valid;
   assign o_core_pred = core_pred;
-  assign o_core_slot = SLOT_W'(int'(index_of(core_alloc)) - BASE_WB);
+  assign o_core_slot = SLOT_W'(int'(entry_vector#(ENTRIES)::index_of(core_alloc)) - BASE_WB);
   assign o_core_push = core_fire && core_write;
   assign o_core_op = core_op;
   assign o_stash_legal = stash_legal;
@@ -248,7 +226,7 @@ module awl_ingress_accept
   assign o_stash_line = stash_line;
   assign o_stash_pred_valid = stash_pred_valid;
   assign o_stash_pred = stash_pred;
-  assign o_stash_slot = SLOT_W'(int'(index_of(stash_alloc)) - BASE_ST);
+  assign o_stash_slot = SLOT_W'(int'(entry_vector#(ENTRIES)::index_of(stash_alloc)) - BASE_ST);
   assign o_stash_push = stash_fire && stash_legal;
   assign o_stash_op = stash_op;
   assign o_in_pred_valid = in_pred_valid;

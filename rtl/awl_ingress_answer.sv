@@ -1,6 +1,7 @@
 // Error responses of RD entries, completions of WB and ST entries, and the misroute log.
 module awl_ingress_answer
   import awl_pkg::*;
+  import awl_ingress_pkg::*;
 #(
     parameter int ENTRIES = 40,
     parameter logic [ENTRIES-1:0] MASK_RD = '0,
@@ -44,29 +45,6 @@ module awl_ingress_answer
 
   localparam int ENTRY_W = $clog2(ENTRIES);
 
-  function automatic logic [ENTRIES-1:0] lowest(input logic [ENTRIES-1:0] vector);
-    logic [ENTRIES-1:0] first;
-    logic               found;
-    first = '0;
-    found = 1'b0;
-    for (int i = 0; i < ENTRIES; i++) begin
-      if (vector[i] && !found) begin
-        first[i] = 1'b1;
-        found = 1'b1;
-      end
-    end
-    return first;
-  endfunction
-
-  function automatic logic [ENTRY_W-1:0] index_of(input logic [ENTRIES-1:0] one_hot);
-    logic [ENTRY_W-1:0] index;
-    index = '0;
-    for (int i = 0; i < ENTRIES; i++) begin
-      if (one_hot[i]) index |= ENTRY_W'(i);
-    end
-    return index;
-  endfunction
-
   // ANSWER REGISTERS
   localparam int ANSWERS = 3;
 
@@ -77,9 +55,9 @@ module awl_ingress_answer
   logic [ANSWERS-1:0]              ans_reload;
 
   assign ans_ready   = {i_scmp_ready, i_ccmp_ready, i_err_rsp_ready};
-  assign ans_next[0] = lowest(i_ans_owed & MASK_RD);
-  assign ans_next[1] = lowest(i_ans_owed & MASK_WB);
-  assign ans_next[2] = lowest(i_ans_owed & MASK_ST);
+  assign ans_next[0] = entry_vector#(ENTRIES)::lowest(i_ans_owed & MASK_RD);
+  assign ans_next[1] = entry_vector#(ENTRIES)::lowest(i_ans_owed & MASK_WB);
+  assign ans_next[2] = entry_vector#(ENTRIES)::lowest(i_ans_owed & MASK_ST);
 
   always_comb begin
     o_ans_load = '0;
@@ -99,7 +77,7 @@ module awl_ingress_answer
       for (int a = 0; a < ANSWERS; a++) begin
         if (ans_reload[a]) begin
           ans_valid_r[a] <= (ans_next[a] != '0);
-          ans_idx_r[a]   <= index_of(ans_next[a]);
+          ans_idx_r[a]   <= entry_vector#(ENTRIES)::index_of(ans_next[a]);
         end
       end
     end
@@ -122,7 +100,7 @@ module awl_ingress_answer
   logic [LINE_W-1:0] misroute_line_r;
   logic [LINE_W-1:0] log_line;
 
-  assign o_log_load = lowest(i_log_owed);
+  assign o_log_load = entry_vector#(ENTRIES)::lowest(i_log_owed);
 
   always_comb begin
     log_line = '0;
