@@ -100,7 +100,12 @@ An entry moves through these states:
 
 A credit is owed back whenever an RD, WB or ST entry goes to FREE. The owed count of each class
 starts at the class size after reset, and one credit per class leaves per cycle once
-``i_init_done`` has been seen. The request ports are ready from the cycle after ``i_init_done``
+``i_init_done`` has been seen. The entries that go to FREE are registered and added to the owed
+counts one cycle later, so a credit leaves at the earliest in the second cycle after its entry has
+become free. The free of an entry is decided from port inputs of the same cycle (the opcode at
+accept, the answer readies, the slot release), and that decision, the population count and the
+add did not fit into one cycle together. A credit is only delayed by this, never returned early
+or twice. The request ports are ready from the cycle after ``i_init_done``
 rises, which is never later than the first credit.
 
 The line data of each write class is held in RAM (section "Write data in RAM"). Each write class
@@ -339,8 +344,8 @@ Assertions
    * - ``awl_ingress_answer``
      - error response and both completions stay stable until taken
    * - ``awl_ingress_credit``
-     - owed credits plus entries in use never exceed the class size; no credit before
-       initialization has ended
+     - owed credits plus entries in use or freed in the previous cycle never exceed the class
+       size; no credit before initialization has ended
    * - ``awl_ingress_entry``
      - starvation bound
    * - ``awl_ingress_resv``
@@ -357,6 +362,46 @@ Assertions
 Two cover points show that the rules were exercised: a READY entry that is held
 (``awl_ingress_entry``), and an issue dropped by the hold check alone (``awl_ingress_issue``).
 Two more show a pool with more than one holder (``awl_ingress_resv``).
+
+Timing
+======
+
+The unit alone was synthesized with ``make pnr-synth-awl_ingress`` (256 sets, the clock of 2,083
+ps and the port delays of ``syn/constraint.sdc``, ideal clock) and timed with OpenSTA on the
+synthesized netlist at the slow corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - Cells
+     - WNS (ps)
+     - TNS (ps)
+     - Worst setup path
+     - Credit counters (ps)
+   * - free counted in its own cycle
+     - 53,580
+     - -330
+     - -1,205
+     - ``i_creq_opcode[1]`` to ``u_credit.owed_r[9]``
+     - -330, 5 endpoints failing
+   * - free counted one cycle later
+     - 53,422
+     - 0 (worst slack +135)
+     - 0
+     - ``i_commit[185]`` to ``u_resv.o_p3_rank[13]``
+     - +759, from ``i_rst_n``
+
+The failing path ran from the core opcode through the accept decode and the next state of a WB
+entry, whose free output was taken from that next state, and then through the population count
+and the add of the WB counter. One net after the opcode decode drives 17 to 19 loads unbuffered
+and took about 475 ps of it. With the free registered, that path ends at ``free_now_r`` in
+``awl_ingress_credit`` with +144 ps, and the counters are fed only by flops and the reset.
+
+In both runs the hold check before clock tree synthesis showed -7 ps (TNS -7,633 ps), which the
+credit change does not touch. ``scripts/synth_timing.tcl`` stops at its section of worst paths by
+unit when the top is ``awl_ingress``, because it looks for instances ``u_core.*`` that this top
+does not have, so the paths above were reported with ``report_checks`` on the same netlist.
 
 Verification status
 ===================

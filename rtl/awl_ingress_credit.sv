@@ -39,10 +39,21 @@ module awl_ingress_credit
   logic [CREDIT_CLASSES-1:0][CREDIT_W-1:0] freed;
   logic [CREDIT_CLASSES-1:0]               return_now;
   logic [CREDIT_CLASSES-1:0]               crd_r;
+  logic [       ENTRIES-1:0]               free_now_r;  // entries freed in the previous cycle
 
-  assign freed[0] = count_ones(i_free_now & MASK_RD);
-  assign freed[1] = count_ones(i_free_now & MASK_WB);
-  assign freed[2] = count_ones(i_free_now & MASK_ST);
+  // A free is counted one cycle late. The free of an entry is decided from the port inputs of the
+  // same cycle, and their decode, the population count and the add did not fit in one cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_now_r <= '0;
+    end else begin
+      free_now_r <= i_free_now & (MASK_RD | MASK_WB | MASK_ST);
+    end
+  end
+
+  assign freed[0] = count_ones(free_now_r & MASK_RD);
+  assign freed[1] = count_ones(free_now_r & MASK_WB);
+  assign freed[2] = count_ones(free_now_r & MASK_ST);
 
   always_comb begin
     for (int c = 0; c < CREDIT_CLASSES; c++) begin
@@ -72,9 +83,10 @@ module awl_ingress_credit
 `ifndef SYNTHESIS
   logic [CREDIT_CLASSES-1:0][CREDIT_W-1:0] in_use;
 
-  assign in_use[0] = count_ones(~i_free & MASK_RD);
-  assign in_use[1] = count_ones(~i_free & MASK_WB);
-  assign in_use[2] = count_ones(~i_free & MASK_ST);
+  // A free counted late stays in the sum until it is owed.
+  assign in_use[0] = count_ones((~i_free | free_now_r) & MASK_RD);
+  assign in_use[1] = count_ones((~i_free | free_now_r) & MASK_WB);
+  assign in_use[2] = count_ones((~i_free | free_now_r) & MASK_ST);
 
   property p_rd_credits;
     @(posedge i_clk) disable iff (!i_rst_n) (owed_r[0] + in_use[0]) <= CREDIT_W'(RD_CREDITS);
