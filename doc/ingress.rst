@@ -467,6 +467,19 @@ With the rank counted in P2 we ran, with ``dv/run_tests.sh`` and without coverag
 
 The other tests of the list were not run after this change.
 
+After the freed entries were registered before the credit counters and the two entry vector
+functions moved into ``awl_ingress_pkg``, ``make lint`` and ``make elab`` passed, and these tests
+passed without coverage, from ``dv/run_tests.sh`` or, for the last four full-size runs, from the
+same full-size testbench binary run by hand with the options that ``dv/run_tests.sh`` gives it:
+
+- at the small size, ``smoke_paths``, ``credits_classes``, ``credit_return``,
+  ``corner_credit_cycling``, ``ingress_starvation``, ``reset_mid_traffic`` (seeds 1 and 2),
+  ``random_traffic`` (seeds 1 to 4), the three ``review`` tests, every ``cex`` test of the list,
+  ``p1_line_sleeper``, ``p2_set_sleeper``, ``arb_weights`` and ``stash_mode_accept``;
+- at full size, ``smoke_paths``, ``reset_mid_traffic``, ``perf_read_hits`` (0.500 lines per
+  cycle), ``perf_stream_miss`` (0.444), ``perf_isolation`` (1.0000 against 1.0000 alone),
+  ``random_traffic_full`` (seed 5) and ``reset_first_cycle``.
+
 Write data in RAM
 =================
 
