@@ -480,6 +480,9 @@ same full-size testbench binary run by hand with the options that ``dv/run_tests
   cycle), ``perf_stream_miss`` (0.444), ``perf_isolation`` (1.0000 against 1.0000 alone),
   ``random_traffic_full`` (seed 5) and ``reset_first_cycle``.
 
+The mutant rows of the unit were not run after this change. Rows M27, M30 and M33 were moved to
+the new lines of their text, and their status is that of their last run on the old lines.
+
 Write data in RAM
 =================
 
