@@ -32,6 +32,9 @@ it, and issues at most one operation per cycle into P0. It is built from these m
      - credits owed and returned per class
    * - ``awl_ingress_wdata``
      - line data buffer of one write class, filled in request order
+   * - ``awl_ingress_pkg``
+     - the lowest set bit and the index of a one-hot bit of an entry vector, used by
+       ``awl_ingress_accept`` and ``awl_ingress_answer``
 
 Entries
 =======
@@ -97,7 +100,12 @@ An entry moves through these states:
 
 A credit is owed back whenever an RD, WB or ST entry goes to FREE. The owed count of each class
 starts at the class size after reset, and one credit per class leaves per cycle once
-``i_init_done`` has been seen. The request ports are ready from the cycle after ``i_init_done``
+``i_init_done`` has been seen. The entries that go to FREE are registered and added to the owed
+counts one cycle later, so a credit leaves at the earliest in the second cycle after its entry has
+become free. The free of an entry is decided from port inputs of the same cycle (the opcode at
+accept, the answer readies, the slot release), and that decision, the population count and the
+add did not fit into one cycle together. A credit is only delayed by this, never returned early
+or twice. The request ports are ready from the cycle after ``i_init_done``
 rises, which is never later than the first credit.
 
 The line data of each write class is held in RAM (section "Write data in RAM"). Each write class
@@ -336,8 +344,8 @@ Assertions
    * - ``awl_ingress_answer``
      - error response and both completions stay stable until taken
    * - ``awl_ingress_credit``
-     - owed credits plus entries in use never exceed the class size; no credit before
-       initialization has ended
+     - owed credits plus entries in use or freed in the previous cycle never exceed the class
+       size; no credit before initialization has ended
    * - ``awl_ingress_entry``
      - starvation bound
    * - ``awl_ingress_resv``
@@ -354,6 +362,46 @@ Assertions
 Two cover points show that the rules were exercised: a READY entry that is held
 (``awl_ingress_entry``), and an issue dropped by the hold check alone (``awl_ingress_issue``).
 Two more show a pool with more than one holder (``awl_ingress_resv``).
+
+Timing
+======
+
+The unit alone was synthesized with ``make pnr-synth-awl_ingress`` (256 sets, the clock of 2,083
+ps and the port delays of ``syn/constraint.sdc``, ideal clock) and timed with OpenSTA on the
+synthesized netlist at the slow corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - Cells
+     - WNS (ps)
+     - TNS (ps)
+     - Worst setup path
+     - Credit counters (ps)
+   * - free counted in its own cycle
+     - 53,580
+     - -330
+     - -1,205
+     - ``i_creq_opcode[1]`` to ``u_credit.owed_r[9]``
+     - -330, 5 endpoints failing
+   * - free counted one cycle later
+     - 53,422
+     - 0 (worst slack +135)
+     - 0
+     - ``i_commit[185]`` to ``u_resv.o_p3_rank[13]``
+     - +759, from ``i_rst_n``
+
+The failing path ran from the core opcode through the accept decode and the next state of a WB
+entry, whose free output was taken from that next state, and then through the population count
+and the add of the WB counter. One net after the opcode decode drives 17 to 19 loads unbuffered
+and took about 475 ps of it. With the free registered, that path ends at ``free_now_r`` in
+``awl_ingress_credit`` with +144 ps, and the counters are fed only by flops and the reset.
+
+In both runs the hold check before clock tree synthesis showed -7 ps (TNS -7,633 ps), which the
+credit change does not touch. ``scripts/synth_timing.tcl`` stops at its section of worst paths by
+unit when the top is ``awl_ingress``, because it looks for instances ``u_core.*`` that this top
+does not have, so the paths above were reported with ``report_checks`` on the same netlist.
 
 Verification status
 ===================
@@ -418,6 +466,22 @@ With the rank counted in P2 we ran, with ``dv/run_tests.sh`` and without coverag
   and ``perf_stream_miss`` (0.444) and ``perf_read_hits`` (0.500) again from a build without it.
 
 The other tests of the list were not run after this change.
+
+After the freed entries were registered before the credit counters and the two entry vector
+functions moved into ``awl_ingress_pkg``, ``make lint`` and ``make elab`` passed, and these tests
+passed without coverage, from ``dv/run_tests.sh`` or, for the last four full-size runs, from the
+same full-size testbench binary run by hand with the options that ``dv/run_tests.sh`` gives it:
+
+- at the small size, ``smoke_paths``, ``credits_classes``, ``credit_return``,
+  ``corner_credit_cycling``, ``ingress_starvation``, ``reset_mid_traffic`` (seeds 1 and 2),
+  ``random_traffic`` (seeds 1 to 4), the three ``review`` tests, every ``cex`` test of the list,
+  ``p1_line_sleeper``, ``p2_set_sleeper``, ``arb_weights`` and ``stash_mode_accept``;
+- at full size, ``smoke_paths``, ``reset_mid_traffic``, ``perf_read_hits`` (0.500 lines per
+  cycle), ``perf_stream_miss`` (0.444), ``perf_isolation`` (1.0000 against 1.0000 alone),
+  ``random_traffic_full`` (seed 5) and ``reset_first_cycle``.
+
+The mutant rows of the unit were not run after this change. Rows M27, M30 and M33 were moved to
+the new lines of their text, and their status is that of their last run on the old lines.
 
 Write data in RAM
 =================
