@@ -29,14 +29,15 @@ package awl_mshr_pkg;
     ENTRY_DRAINING   = 3'd4   // B arrived, forwards still to be read
   } entry_state_e;
 
-  // Tracker fields read only by index, one row per tracker in the payload RAM. A merge writes one
-  // reader slot under the write mask.
+  // Tracker fields read only by index, one row per tracker in the two payload RAMs. The fields are
+  // written by the allocation alone, and a merge writes one reader slot under the write mask.
   typedef struct packed {
-    logic [LINE_W-1:0]         line;
-    logic [SET_IDX_W-1:0]      set;
-    logic [WAY_IDX_W-1:0]      way;
-    logic                      has_way;
-    reader_t [MAX_READERS-1:0] reader;
-  } trk_payload_t;
+    logic [LINE_W-1:0]    line;
+    logic [SET_IDX_W-1:0] set;
+    logic [WAY_IDX_W-1:0] way;
+    logic                 has_way;
+  } trk_fields_t;
+
+  typedef reader_t [MAX_READERS-1:0] trk_readers_t;
 
 endpackage

@@ -60,99 +60,111 @@ module awl_mshr_trk
   localparam int READER_W = $clog2(MAX_READERS);
   localparam logic [RDR_CNT_W-1:0] FULL_COUNT = RDR_CNT_W'(MAX_READERS);
   localparam logic [MAX_WAYS-1:0] WAY_MASK = MAX_WAYS'((64'd1 << WAYS) - 64'd1);
-  localparam int PAYLOAD_W = $bits(trk_payload_t);
+  localparam int FIELDS_W = $bits(trk_fields_t);
+  localparam int READERS_W = $bits(trk_readers_t);
+  localparam int FLOP_LIMIT_BITS = 4096;  // largest RAM that the synthesis wrapper keeps in flops
+  // The payload is split in two RAMs, which go on macros wherever the whole payload would.
+  localparam bit PAYLOAD_MACROS = (TRACKERS * (FIELDS_W + READERS_W)) > FLOP_LIMIT_BITS;
 
   // TRACKER STATE
-  trk_state_e                                  state_r                     [TRACKERS];
-  trk_state_e                                  state_nxt                   [TRACKERS];
-  logic         [ TRACKERS-1:0][RDR_CNT_W-1:0] count_r;  // readers, 1 to 4
-  logic         [ TRACKERS-1:0][RDR_CNT_W-1:0] count_nxt;
-  logic         [   LINE_W-1:0]                line_r                      [TRACKERS];
-  logic         [    SET_W-1:0]                set_r                       [TRACKERS];
-  logic         [WAY_IDX_W-1:0]                way_r                       [TRACKERS];
-  logic         [ TRACKERS-1:0]                has_way_r;
-  logic         [    PID_W-1:0]                pid_r                       [TRACKERS];
-  logic         [ WB_IDX_W-1:0]                wait_r                      [TRACKERS];
-  logic         [ TRACKERS-1:0]                err_r;
+  trk_state_e state_r[TRACKERS];
+  trk_state_e state_nxt[TRACKERS];
+  trk_state_e state[TRACKERS];
+  logic [TRACKERS-1:0] new_r;  // allocated by the last commit
+  logic [TRACKERS-1:0] new_nxt;
+  logic new_wait_r;
+  logic [TRACKERS-1:0][RDR_CNT_W-1:0] count_r;  // readers, 1 to 4
+  logic [TRACKERS-1:0][RDR_CNT_W-1:0] count_nxt;
+  logic [LINE_W-1:0] line_r[TRACKERS];
+  logic [SET_W-1:0] set_r[TRACKERS];
+  logic [WAY_IDX_W-1:0] way_r[TRACKERS];
+  logic [TRACKERS-1:0] has_way_r;
+  logic [PID_W-1:0] pid_r[TRACKERS];
+  logic [WB_IDX_W-1:0] wait_r[TRACKERS];
+  logic [TRACKERS-1:0] err_r;
 
   // PAYLOAD RAM
-  logic                                        payload_wr_en;
-  logic         [   PICK_W-1:0]                payload_wr_idx;
-  trk_payload_t                                payload_wr;
-  trk_payload_t                                payload_mask;
-  trk_payload_t                                payload_rd;
-  logic         [ READER_W-1:0]                merge_slot;
-  reader_t                                     new_reader;
+  logic payload_wr_en;
+  logic [PICK_W-1:0] payload_wr_idx;
+  trk_fields_t fields_wr;
+  trk_fields_t fields_rd;
+  trk_readers_t readers_wr;
+  trk_readers_t readers_mask;
+  trk_readers_t readers_rd;
+  logic [TRACKERS-1:0][MAX_READERS-1:0] slot_open;  // reader slots a write would fill
+  logic [MAX_READERS-1:0] slot_write;
+  reader_t new_reader;
 
   // LINE READ PORT
-  logic                                        err_read;
-  logic         [   PICK_W-1:0]                line_rd_idx;
-  logic         [   LINE_W-1:0]                line_rd;
+  logic err_read;
+  logic [PICK_W-1:0] line_rd_idx;
+  logic [LINE_W-1:0] line_rd;
 
   // STATE VECTORS
-  logic         [ TRACKERS-1:0]                open;
-  logic         [ TRACKERS-1:0]                mergeable;
-  logic         [ TRACKERS-1:0]                ar_pend;
-  logic         [ TRACKERS-1:0]                sealed_wait;
-  logic         [ TRACKERS-1:0]                err_pend;
+  logic [TRACKERS-1:0] open;
+  logic [TRACKERS-1:0] mergeable;
+  logic [TRACKERS-1:0] ar_pend;
+  logic [TRACKERS-1:0] sealed_wait;
+  logic [TRACKERS-1:0] err_pend;
 
   // EVENTS PER TRACKER
-  logic                                        commit_live;
-  logic                                        alloc;
-  logic                                        alloc_wait;
-  logic                                        merge;
-  logic                                        err_commit;
-  logic         [ TRACKERS-1:0]                hit_alloc;
-  logic         [ TRACKERS-1:0]                hit_merge;
-  logic         [ TRACKERS-1:0]                hit_fill_done;
-  logic         [ TRACKERS-1:0]                hit_closed;
-  logic         [ TRACKERS-1:0]                hit_err_commit;
-  logic         [ TRACKERS-1:0]                wait_over;
-  logic         [ TRACKERS-1:0]                close;
+  logic commit_live;
+  logic alloc;
+  logic alloc_wait;
+  logic [MAX_WB-1:0] wb_hold;
+  logic merge;
+  logic err_commit;
+  logic [TRACKERS-1:0] hit_alloc;
+  logic [TRACKERS-1:0] hit_merge;
+  logic [TRACKERS-1:0] hit_fill_done;
+  logic [TRACKERS-1:0] hit_closed;
+  logic [TRACKERS-1:0] hit_err_commit;
+  logic [TRACKERS-1:0] wait_over;
+  logic [TRACKERS-1:0] close;
 
   // SEARCH
-  logic         [ TRACKERS-1:0]                lk_match;
-  logic         [TRK_IDX_W-1:0]                lk_idx;
-  logic         [ MAX_WAYS-1:0]                lk_held;
-  logic                                        lk_hit_r;
-  logic         [TRK_IDX_W-1:0]                lk_idx_r;
-  logic                                        lk_mergeable_r;
-  logic         [ MAX_WAYS-1:0]                lk_held_r;
+  logic [TRACKERS-1:0] lk_match;
+  logic [TRK_IDX_W-1:0] lk_idx;
+  logic [MAX_WAYS-1:0] lk_held;
+  logic lk_hit_r;
+  logic [TRK_IDX_W-1:0] lk_idx_r;
+  logic lk_mergeable_r;
+  logic [MAX_WAYS-1:0] lk_held_r;
 
   // AR REGISTER
-  logic                                        ar_pick_valid;
-  logic         [   PICK_W-1:0]                ar_pick_idx;
-  logic                                        ar_open;
-  logic                                        ar_load;
-  logic                                        ar_fire;
-  logic                                        ar_valid_r;
-  logic         [TRK_IDX_W-1:0]                ar_trk_r;
-  logic         [   LINE_W-1:0]                ar_line_r;
+  logic ar_pick_valid;
+  logic [PICK_W-1:0] ar_pick_idx;
+  logic ar_open;
+  logic ar_load;
+  logic ar_fire;
+  logic ar_valid_r;
+  logic [TRK_IDX_W-1:0] ar_trk_r;
+  logic [LINE_W-1:0] ar_line_r;
 
   // FILL COMMAND REGISTER
-  logic                                        fill_pick_valid;
-  logic         [   PICK_W-1:0]                fill_pick_idx;
-  logic                                        fill_load;
-  logic                                        fill_fire;
-  logic                                        fill_valid_r;
-  logic         [   PICK_W-1:0]                fill_trk_r;
-  logic         [RDR_CNT_W-1:0]                fill_count_r;
-  logic                                        fill_err_r;
+  logic fill_pick_valid;
+  logic [PICK_W-1:0] fill_pick_idx;
+  logic fill_load;
+  logic fill_fire;
+  logic fill_valid_r;
+  logic [PICK_W-1:0] fill_trk_r;
+  logic [RDR_CNT_W-1:0] fill_count_r;
+  logic fill_err_r;
 
   // INVALIDATE REGISTER
-  logic                                        in_pick_valid;
-  logic         [   PICK_W-1:0]                in_pick_idx;
-  logic                                        in_open;
-  logic                                        in_load;
-  logic                                        in_fire;
-  logic                                        in_valid_r;
-  pipe_op_t                                    in_op_r;
-  pipe_op_t                                    in_op_next;
+  logic in_pick_valid;
+  logic [PICK_W-1:0] in_pick_idx;
+  logic in_open;
+  logic in_load;
+  logic in_fire;
+  logic in_valid_r;
+  pipe_op_t in_op_r;
+  pipe_op_t in_op_next;
 
   // ERROR REPORT AND CLOSE EVENT
-  logic                                        rd_err_r;
-  logic         [   LINE_W-1:0]                rd_err_line_r;
-  logic                                        evt_close_r;
+  logic rd_err_r;
+  logic [LINE_W-1:0] rd_err_line_r;
+  logic evt_close_r;
 
   // COMMIT DECODE
   // A new tracker waits only for an entry that still holds its line and is not freed in this
@@ -161,8 +173,13 @@ module awl_mshr_trk
   assign alloc = commit_live && i_commit.trk_alloc;
   assign merge = commit_live && i_commit.trk_merge;
   assign err_commit = commit_live && (i_commit.op.op == OP_FILL_ERR);
-  assign alloc_wait = i_commit.trk_wait_wb && i_wb_busy[i_commit.wb_ref] &&
-      (i_wb_line[i_commit.wb_ref] == i_commit.op.line) && !i_wb_release[i_commit.wb_ref];
+  always_comb begin
+    for (int e = 0; e < MAX_WB; e++) begin
+      wb_hold[e] = i_wb_busy[e] && (i_wb_line[e] == i_commit.op.line) && !i_wb_release[e];
+    end
+  end
+
+  assign alloc_wait = i_commit.trk_wait_wb && wb_hold[i_commit.wb_ref];
 
   always_comb begin
     for (int t = 0; t < TRACKERS; t++) begin
@@ -175,17 +192,30 @@ module awl_mshr_trk
     end
   end
 
+  // CURRENT STATE
+  // An allocation is kept for one cycle in new_r and new_wait_r rather than in state_r, so that
+  // the commit decode drives one flop per tracker and not the next-state logic. Every reader of
+  // the tracker state goes through this decode.
+  always_comb begin
+    for (int t = 0; t < TRACKERS; t++) begin
+      state[t] = state_r[t];
+      if (new_r[t] && (state_r[t] == TRK_FREE)) begin
+        state[t] = new_wait_r ? TRK_WAIT_WB : TRK_AR_PEND;
+      end
+    end
+  end
+
   // STATE VECTORS
   always_comb begin
     for (int t = 0; t < TRACKERS; t++) begin
-      open[t] = (state_r[t] != TRK_FREE);
-      mergeable[t] = (state_r[t] inside {TRK_WAIT_WB, TRK_AR_PEND, TRK_AR_OUT, TRK_AR_SENT}) &&
+      open[t] = (state[t] != TRK_FREE);
+      mergeable[t] = (state[t] inside {TRK_WAIT_WB, TRK_AR_PEND, TRK_AR_OUT, TRK_AR_SENT}) &&
           (count_r[t] != FULL_COUNT);
-      o_sealed[t] = (state_r[t] inside {TRK_SEALED, TRK_FILL_OUT, TRK_FILLING, TRK_ERR_PEND,
-                                        TRK_ERR_OUT, TRK_ERR_WAIT});
-      ar_pend[t] = (state_r[t] == TRK_AR_PEND);
-      sealed_wait[t] = (state_r[t] == TRK_SEALED);
-      err_pend[t] = (state_r[t] == TRK_ERR_PEND);
+      o_sealed[t] = (state[t] inside {TRK_SEALED, TRK_FILL_OUT, TRK_FILLING, TRK_ERR_PEND,
+                                      TRK_ERR_OUT, TRK_ERR_WAIT});
+      ar_pend[t] = (state[t] == TRK_AR_PEND);
+      sealed_wait[t] = (state[t] == TRK_SEALED);
+      err_pend[t] = (state[t] == TRK_ERR_PEND);
     end
   end
 
@@ -195,13 +225,12 @@ module awl_mshr_trk
   // Only one tracker at a time sits in each output register, so a fire needs no index.
   always_comb begin
     for (int t = 0; t < TRACKERS; t++) begin
-      state_nxt[t] = state_r[t];
+      state_nxt[t] = state[t];
+      new_nxt[t]   = 1'b0;
       close[t]     = 1'b0;
-      unique case (state_r[t])
+      unique case (state[t])
         TRK_FREE: begin
-          if (hit_alloc[t]) begin
-            state_nxt[t] = alloc_wait ? TRK_WAIT_WB : TRK_AR_PEND;
-          end
+          new_nxt[t] = hit_alloc[t];
         end
         TRK_WAIT_WB: begin
           if (wait_over[t]) begin
@@ -260,10 +289,9 @@ module awl_mshr_trk
         end
       endcase
 
-      count_nxt[t] = count_r[t];
-      if (hit_alloc[t]) begin
-        count_nxt[t] = RDR_CNT_W'(1);
-      end else if (hit_merge[t]) begin
+      // A free tracker holds a count of one, ready for its allocation
+      count_nxt[t] = open[t] ? count_r[t] : RDR_CNT_W'(1);
+      if (hit_merge[t]) begin
         count_nxt[t] = count_r[t] + 1'b1;
       end
     end
@@ -274,12 +302,16 @@ module awl_mshr_trk
       for (int t = 0; t < TRACKERS; t++) begin
         state_r[t] <= TRK_FREE;
       end
+      new_r       <= '0;
+      new_wait_r  <= 1'b0;
       count_r     <= '0;
       evt_close_r <= 1'b0;
     end else begin
       for (int t = 0; t < TRACKERS; t++) begin
         state_r[t] <= state_nxt[t];
       end
+      new_r       <= new_nxt;
+      new_wait_r  <= alloc_wait;
       count_r     <= count_nxt;
       evt_close_r <= (close != '0);
     end
@@ -288,9 +320,11 @@ module awl_mshr_trk
   assign o_evt_close = evt_close_r;
 
   // TRACKER FIELDS
+  // Every free tracker takes the commit fields in every cycle, and only the allocated one keeps
+  // them. The load enable then waits for neither the tracker index nor the commit outcome.
   always_ff @(posedge i_clk) begin
     for (int t = 0; t < TRACKERS; t++) begin
-      if (hit_alloc[t]) begin
+      if (!open[t]) begin
         line_r[t]    <= i_commit.op.line;
         set_r[t]     <= i_commit.set[SET_W-1:0];
         way_r[t]     <= i_commit.way;
@@ -305,41 +339,66 @@ module awl_mshr_trk
   end
 
   // PAYLOAD
-  // An allocation writes the whole row with its reader in every slot, and a merge writes only the
+  // An allocation writes the fields and its reader into every slot, and a merge writes only the
   // slot after the last reader. A tracker is never read for its fill in the cycle it is written,
   // because a merge into a sealed tracker is returned at P4.
   assign new_reader = '{src: i_commit.op.src, rtag: i_commit.op.rtag};
   assign payload_wr_en = alloc || merge;
   assign payload_wr_idx = i_commit.trk[PICK_W-1:0];
-  assign merge_slot = count_r[payload_wr_idx][READER_W-1:0];
 
   always_comb begin
-    payload_wr         = '0;
-    payload_wr.line    = i_commit.op.line;
-    payload_wr.set     = SET_IDX_W'(i_commit.set[SET_W-1:0]);
-    payload_wr.way     = i_commit.way;
-    payload_wr.has_way = i_commit.trk_has_way;
-    payload_wr.reader  = {MAX_READERS{new_reader}};
+    fields_wr         = '0;
+    fields_wr.line    = i_commit.op.line;
+    fields_wr.set     = SET_IDX_W'(i_commit.set[SET_W-1:0]);
+    fields_wr.way     = i_commit.way;
+    fields_wr.has_way = i_commit.trk_has_way;
+    readers_wr        = {MAX_READERS{new_reader}};
+  end
 
-    payload_mask       = '1;
-    if (!alloc) begin
-      payload_mask                    = '0;
-      payload_mask.reader[merge_slot] = '1;
+  // The reader mask is chosen by the tracker's own state, free for an allocation and open for a
+  // merge, so that the wide mask does not wait for the commit outcome.
+  always_comb begin
+    for (int t = 0; t < TRACKERS; t++) begin
+      slot_open[t] = open[t] ? (MAX_READERS'(1) << count_r[t][READER_W-1:0]) : '1;
+    end
+  end
+
+  assign slot_write = slot_open[payload_wr_idx];
+
+  always_comb begin
+    for (int s = 0; s < MAX_READERS; s++) begin
+      readers_mask[s] = {$bits(reader_t) {slot_write[s]}};
     end
   end
 
   awl_ram_2p #(
-      .DEPTH(TRACKERS),
-      .WIDTH(PAYLOAD_W)
-  ) u_payload (
+      .DEPTH        (TRACKERS),
+      .WIDTH        (FIELDS_W),
+      .ALWAYS_MACROS(PAYLOAD_MACROS)
+  ) u_fields (
       .i_clk    (i_clk),
       .i_rd_en  (fill_load),
       .i_rd_addr(fill_pick_idx),
-      .o_rd_data(payload_rd),
+      .o_rd_data(fields_rd),
+      .i_wr_en  (alloc),
+      .i_wr_addr(payload_wr_idx),
+      .i_wr_data(fields_wr),
+      .i_wr_mask('1)
+  );
+
+  awl_ram_2p #(
+      .DEPTH        (TRACKERS),
+      .WIDTH        (READERS_W),
+      .ALWAYS_MACROS(PAYLOAD_MACROS)
+  ) u_readers (
+      .i_clk    (i_clk),
+      .i_rd_en  (fill_load),
+      .i_rd_addr(fill_pick_idx),
+      .o_rd_data(readers_rd),
       .i_wr_en  (payload_wr_en),
       .i_wr_addr(payload_wr_idx),
-      .i_wr_data(payload_wr),
-      .i_wr_mask(payload_mask)
+      .i_wr_data(readers_wr),
+      .i_wr_mask(readers_mask)
   );
 
   // LINE READ PORT
@@ -468,12 +527,12 @@ module awl_mshr_trk
     o_fill         = '0;
     o_fill.trk     = TRK_IDX_W'(fill_trk_r);
     o_fill.buf_id  = o_fill.trk[AXI_ID_W-1:0];
-    o_fill.line    = payload_rd.line;
-    o_fill.set     = payload_rd.set;
-    o_fill.way     = payload_rd.way;
-    o_fill.has_way = payload_rd.has_way;
+    o_fill.line    = fields_rd.line;
+    o_fill.set     = fields_rd.set;
+    o_fill.way     = fields_rd.way;
+    o_fill.has_way = fields_rd.has_way;
     o_fill.readers = fill_count_r;
-    o_fill.reader  = payload_rd.reader;
+    o_fill.reader  = readers_rd;
     o_fill.err     = fill_err_r;
   end
 
@@ -549,15 +608,17 @@ module awl_mshr_trk
   logic [TRACKERS-1:0] ar_sent;
   logic [TRACKERS-1:0] closable;
   logic [TRACKERS-1:0] err_wait;
+  logic [TRACKERS-1:0] new_free;
 
   always_comb begin
     for (int t = 0; t < TRACKERS; t++) begin
       same_line[t] = open[t] && (line_r[t] == i_commit.op.line);
       same_way[t] = open[t] && has_way_r[t] && (set_r[t] == i_commit.set[SET_W-1:0]) &&
           (way_r[t] == i_commit.way);
-      ar_sent[t] = (state_r[t] == TRK_AR_SENT);
-      closable[t] = (state_r[t] inside {TRK_FILLING, TRK_ERR_PEND, TRK_ERR_OUT, TRK_ERR_WAIT});
-      err_wait[t] = (state_r[t] == TRK_ERR_WAIT);
+      ar_sent[t] = (state[t] == TRK_AR_SENT);
+      closable[t] = (state[t] inside {TRK_FILLING, TRK_ERR_PEND, TRK_ERR_OUT, TRK_ERR_WAIT});
+      err_wait[t] = (state[t] == TRK_ERR_WAIT);
+      new_free[t] = !new_r[t] || (state_r[t] == TRK_FREE);
     end
   end
 
@@ -579,6 +640,12 @@ module awl_mshr_trk
   endproperty
   assert property (p_alloc_free)
   else $error("awl_mshr_trk: allocation of tracker %0d, not free", i_commit.trk);
+
+  property p_new_from_free;
+    @(posedge i_clk) disable iff (!i_rst_n) new_free == '1;
+  endproperty
+  assert property (p_new_from_free)
+  else $error("awl_mshr_trk: new tracker not free in state_r");
 
   property p_alloc_way_legal;
     @(posedge i_clk) disable iff (!i_rst_n)
