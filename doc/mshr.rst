@@ -13,9 +13,9 @@ entries and memory"). This note covers how the unit is built and the timing that
 The fields that the searches and the tracker states use in every cycle are held in flops: the line
 address, set, way, state, reader count, write-back reference and error flag of each tracker, and
 every field of the write-back entries. The partition of each tracker stays in flops as well, for
-the invalidate. The fields that only the fill command reads, one tracker at a time, sit in the
-payload RAM, one ``awl_ram_2p`` row per tracker: the four readers of 14 bits and a copy of the
-line, set and way.
+the invalidate. The fields that only the fill command reads, one tracker at a time, sit in two
+payload RAMs with one ``awl_ram_2p`` row per tracker: a copy of the line, set and way in one, and
+the four readers of 14 bits in the other.
 
 Trackers
 ========
@@ -62,6 +62,28 @@ A tracker is open in every state but ``TRK_FREE``. It is mergeable in ``TRK_WAIT
 for the held-way search, until it closes. This matters after a failed fill, because the
 ``OP_FILL_ERR`` operation must find the way still owned by the failed line.
 
+The commit record arrives late in the cycle, because the tag pipeline returns a merge or forward
+at P4 from the tracker and entry state of this unit. We therefore keep the allocation out of the
+next-state logic:
+
+- An allocation does not write ``state_r``. It sets the tracker's bit of ``new_r``, and
+  ``new_wait_r`` records the wait decision (one register for all trackers, since a commit
+  allocates at most one). In the next cycle a tracker with its ``new_r`` bit set and ``state_r``
+  at ``TRK_FREE`` reads as ``TRK_WAIT_WB`` or ``TRK_AR_PEND``. Every reader of the state (the
+  searches, ``o_trk_free``, ``o_trk_sealed``, the picks and the next-state logic) uses this
+  decode, so the ports see the same cycle as before.
+- Every free tracker loads the line, set, way, partition and write-back reference of the commit
+  in every cycle, and only the allocated one keeps them. The load enable is the free state
+  alone. A free tracker also holds a reader count of one.
+- The wait decision compares the commit's line with every write-back entry and then selects
+  entry ``wb_ref``, so the late ``wb_ref`` selects one bit rather than a line address.
+
+So the tracker index, ``trk_alloc`` and ``ret`` of an allocation reach one flop per tracker
+through the index decode, and a merge reaches the reader count through one multiplexer. The
+``OP_FILL_ERR`` commit still closes its tracker through ``state_r``, because its tracker and
+opcode are taken from the operation, which the tag pipeline does not change when it returns the
+operation, so only ``ret`` is late there.
+
 A new tracker with ``trk_wait_wb`` waits only when entry ``wb_ref`` still holds its line and is
 not freed in the commit cycle. The entry may have been freed, and even taken for another line,
 since the search two cycles earlier. The wait ends when the entry is freed, which for a partial
@@ -102,13 +124,19 @@ commits in that cycle. ``o_lk_wb_fwd_ok`` is set for a full-line entry in ``ENTR
 Payload RAM
 ===========
 
-The payload RAM has ``TRACKERS`` rows of ``trk_payload_t`` (line, set, way, way flag and four
-readers, 114 bits). At 64 trackers the synthesis wrapper puts it on two ``fakeregfile_64x64``
-macros. At 4,096 bits or less, as in the smaller test sizes, the wrapper keeps it in flops.
+The payload is held in two RAMs of ``TRACKERS`` rows each, ``u_fields`` with ``trk_fields_t``
+(line, set, way and way flag, 58 bits) and ``u_readers`` with ``trk_readers_t`` (four readers,
+56 bits). At 64 trackers the synthesis wrapper puts each on one ``fakeregfile_64x64`` macro. Where
+the two together come to 4,096 bits or less, as in the smaller test sizes, both stay in flops.
 
-- An allocation writes the whole row, with its reader copied into every slot. A merge writes only
+- An allocation writes the fields row and its reader into every reader slot. A merge writes only
   the slot after the last reader, under the write mask. There is one commit per cycle, so the one
-  write port is enough.
+  write port of each RAM is enough.
+- The fields RAM is written on ``trk_alloc`` with a full mask. The reader mask is taken from the
+  state of the tracker named by the commit (every slot when it is free, the slot after the last
+  reader when it is open), not from ``trk_alloc``, because that mask drives 56 macro pins. A
+  write finds its tracker free for an allocation and open for a merge (``p_alloc_free``,
+  ``p_merge_limit``).
 - The fill command is the only reader. The tracker picked for the command is read in the cycle of
   the pick, and the command register holds only the tracker, reader count and error flag. The
   line, set, way and readers of ``o_fill`` come straight from the RAM output, which holds until
@@ -209,6 +237,8 @@ Assertions
      - fill done, close, ``OP_FILL_ERR`` commit and data ready arrive only in the matching state
    * - ``p_payload_read_not_written``
      - no fill command reads the payload row written in the same cycle
+   * - ``p_new_from_free``
+     - a tracker with its ``new_r`` bit set has ``state_r`` at ``TRK_FREE``
    * - ``p_ar_stable``, ``p_fill_stable``, ``p_in_stable``, ``p_aw_stable``
      - requests hold while valid and not ready
 
@@ -225,7 +255,7 @@ Files
    * - ``awl_mshr_pkg.sv``
      - state encodings and the forward count width
    * - ``awl_mshr_trk.sv``
-     - trackers, payload RAM, tracker and held-way search, AR, fill and invalidate registers
+     - trackers, payload RAMs, tracker and held-way search, AR, fill and invalidate registers
    * - ``awl_mshr_wb.sv``
      - write-back entries, entry search, AW queue
    * - ``awl_mshr_pick.sv``
@@ -262,7 +292,52 @@ and one of the fill fields, which together were larger than the line compare of 
 
 The figures are from ``make pnr-synth-awl_mshr`` and ``make pnr-synth-awl_mshr_trk`` (ASAP7, flat,
 before placement), before and after the payload RAM. The two ``fakeregfile_64x64`` macros of the
-payload RAM are counted as two cells. ``awl_mshr`` has not been laid out.
+payload RAM are counted as two cells. ``awl_mshr`` has not been laid out. With the payload split
+in two RAMs and the allocation flags of section "Trackers", ``make pnr-synth-awl_mshr`` gives
+46,009 cells and 6,149 flops for ``awl_mshr`` (64 flags and ``new_wait_r`` added), still on two
+macros.
+
+Commit timing
+=============
+
+In the full slice the commit record is late, because the tag pipeline turns a merge or forward
+into a return at P4 after a 64-to-1 read of ``o_trk_sealed`` and ``o_trk_free``. With the
+allocation decoded into the next-state logic, ``make synth`` failed in the tracker state, and the
+worst path spent about 1,730 ps inside this unit after the record was ready. About 1,000 ps of
+that was one gate (``trk_alloc`` qualified by ``valid`` and ``ret``) driving the 58 write mask
+pins of the payload fields and the allocation decode, which synthesis did not buffer.
+
+We measured the unit with ``make pnr-synth-awl_mshr BUILD_DIR=build`` followed by the flow's
+``run`` target with ``scripts/synth_timing.tcl`` (as the ``synth`` target does), at the WC corner
+with an ideal clock. In this run the commit record arrives at a port with the 600 ps input delay
+of ``syn/constraint.sdc``, so what counts is the part of the path inside the unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit synthesis at 256 sets
+     - Before
+     - After
+   * - WNS, ps
+     - -292
+     - 0 (worst slack 548)
+   * - TNS, ps
+     - -691,428
+     - 0
+   * - Failing endpoints
+     - 4,550
+     - 0
+   * - Worst path
+     - ``i_commit`` to ``state_r``, 1,767 ps in the unit, 66 loads on one net
+     - ``i_commit`` to the reader write mask, 885 ps in the unit
+   * - Worst path from ``i_commit`` to ``state_r``, ``new_r`` or ``count_r``
+     - slack -292
+     - slack 794, 681 ps in the unit
+
+Taking the record's arrival in the full slice as 776 ps, where the last failing full-size
+``make synth`` had it, in place of 600 ps, the paths from the record keep about 370 ps of slack. That estimate
+assumes the unit's part of the path is the same in the full slice. The full-size ``make synth``
+has not been run on this RTL.
 
 Unit testbench
 ==============
