@@ -392,7 +392,8 @@ one below the bound.
    * - ``crowded_requests``
      - requests held until picked, 20% new requests, advance in 30%
 
-Results of ``dv/unit/mshr/run.sh`` (seed 1, ``COVERAGE=0``) on the RTL with the payload RAM:
+Results of ``dv/unit/mshr/run.sh`` (seed 1, ``COVERAGE=0``) on the RTL with the allocation flags
+and the two payload RAMs:
 
 .. list-table::
    :header-rows: 1
@@ -419,14 +420,16 @@ Results of ``dv/unit/mshr/run.sh`` (seed 1, ``COVERAGE=0``) on the RTL with the 
      - 20 requesters
      - 4 passed, 0 failed
 
-The tracker testbench reads the fill command at the unit port, so it checks the payload RAM's
+The tracker testbench reads the fill command at the unit port, so it checks the payload RAMs'
 output hold and masked writes through every fill. ``pnr_macro`` builds it at the layout size with
-the synthesis copy of ``awl_ram_2p`` on the ``fakeregfile`` models, so the payload RAM runs on two
-``fakeregfile_64x64`` models there. The other sizes use the behavioural wrapper. Seeds 2 to 9 were
-run only before the payload RAM. ``make lint`` and ``make elab`` pass with the payload RAM,
-and the unit's synthesis figures are in section "Size" above.
+the synthesis copy of ``awl_ram_2p`` on the ``fakeregfile`` models, so each payload RAM runs on
+one ``fakeregfile_64x64`` model there. The other sizes use the behavioural wrapper. Seeds 2 to 9
+were run only before the payload RAM. ``make lint`` and ``make elab`` pass on the current RTL, and
+the unit's synthesis figures are in sections "Size" and "Commit timing" above. On the current RTL
+the formal tasks ``trk``, ``trk_cover``, ``wb`` and ``wb_cover`` of ``formal/awl.sby`` passed. The
+``progress`` tasks, the top-level tests and the mutant rows of this unit have not been run on it.
 
-With the payload RAM, the top-level tests that exercise the trackers passed at seed 1 with
+With the single payload RAM, the top-level tests that exercise the trackers passed at seed 1 with
 ``COVERAGE=0`` (``dv/run_tests.sh smoke_paths random_traffic corner_wb_read_race
 corner_read_wb_buffer corner_fill_interleave axi_errors reset_mid_traffic cex_late_forward
 perf_read_hits perf_stream_miss perf_isolation``, 17 runs). The performance tests measured the
