@@ -426,8 +426,12 @@ the synthesis copy of ``awl_ram_2p`` on the ``fakeregfile`` models, so each payl
 one ``fakeregfile_64x64`` model there. The other sizes use the behavioural wrapper. Seeds 2 to 9
 were run only before the payload RAM. ``make lint`` and ``make elab`` pass on the current RTL, and
 the unit's synthesis figures are in sections "Size" and "Commit timing" above. On the current RTL
-the formal tasks ``trk``, ``trk_cover``, ``wb`` and ``wb_cover`` of ``formal/awl.sby`` passed. The
-``progress`` tasks, the top-level tests and the mutant rows of this unit have not been run on it.
+the formal tasks ``trk``, ``trk_cover``, ``wb`` and ``wb_cover`` of ``formal/awl.sby`` passed, and
+25 top-level runs passed with ``COVERAGE=0`` (``smoke_paths`` at both sizes, ``random_traffic``
+seeds 1 to 4, ``reset_mid_traffic`` at both sizes, every ``cex_*`` and ``review_*`` test,
+``corner_wb_read_race``, ``corner_read_wb_buffer`` and ``axi_errors``). ``random_traffic_full``,
+``corner_fill_interleave``, the performance tests, the ``progress`` tasks and the mutant rows of
+this unit have not been run on it.
 
 With the single payload RAM, the top-level tests that exercise the trackers passed at seed 1 with
 ``COVERAGE=0`` (``dv/run_tests.sh smoke_paths random_traffic corner_wb_read_race
