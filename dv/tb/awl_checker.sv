@@ -132,8 +132,12 @@ module awl_checker
     input logic                  o_apb_pready,
     input logic                  o_apb_pslverr,
 
-    // COMMIT RECORD
-    input commit_t i_commit
+    // COMMIT RECORD, TRACKERS AND SLOT RELEASES
+    input commit_t                i_commit,
+    input logic    [TRACKERS-1:0] i_trk_free,
+    input logic                   i_slot_release,
+    input cls_e                   i_slot_release_cls,
+    input logic    [  SLOT_W-1:0] i_slot_release_slot
 );
 
   // Records are passed whole and each check reads only its own fields.
@@ -199,6 +203,7 @@ module awl_checker
     longint            accept_cycle;
     bit                late;
     bit                ar_before;       // an AXI read of the line was in flight at acceptance
+    bit                credit_due;      // committed or answered (read), completed (write)
   } req_t;
 
   req_t reqs[int];  // by {class, source, tag}
@@ -207,6 +212,7 @@ module awl_checker
   int data_beat[2];
   int seq_next;
   int credits_held[CLASSES];
+  int credits_not_due[CLASSES];  // accepted requests whose credit may not come back yet
 
   // WRITES SEEN AT THE PORTS
   typedef struct {
@@ -348,7 +354,10 @@ module awl_checker
       r_beat[id] = 0;
       r_err[id]  = 1'b0;
     end
-    for (int k = 0; k < CLASSES; k++) credits_held[k] = 0;
+    for (int k = 0; k < CLASSES; k++) begin
+      credits_held[k] = 0;
+      credits_not_due[k] = 0;
+    end
     rsp_open = 1'b0;
     rsp_key = 0;
     rsp_beat0 = '0;
@@ -585,6 +594,7 @@ module awl_checker
     r.mode_alt = u_model.ctrl_window() ? u_model.stash_mode_prev : u_model.stash_mode;
     r.ar_before = ar_open.exists(r.line);
     needs_data = (cls != CLS_RD) && !r.illegal;
+    credits_not_due[int'(cls)]++;
     reqs[key] = r;
     if (needs_data) data_q[cls==CLS_ST].push_back(r.seq);
     if (r.illegal || (r.misroute && !r.maybe_misroute)) return;
@@ -614,6 +624,41 @@ module awl_checker
     if (i_sreq_valid && o_sreq_ready)
       accept(CLS_ST, i_sreq_addr, i_sreq_opcode, i_sreq_pid, i_sreq_src, i_sreq_tag, i_sreq_hint,
              i_sreq_core);
+  endfunction
+
+  // A read's credit is due once it has committed or been answered, a write's once its completion
+  // has been taken. The slice may return only due credits.
+  function automatic void credit_due(int key);
+    if (!reqs.exists(key) || reqs[key].credit_due) return;
+    reqs[key].credit_due = 1'b1;
+    credits_not_due[int'(reqs[key].cls)]--;
+  endfunction
+
+  function automatic void check_credits_due();
+    string waiting;
+    int shown;
+    for (int k = 0; k < CLASSES; k++) begin
+      if (credits_held[k] + credits_not_due[k] <= CREDITS[k]) continue;
+      waiting = "";
+      shown   = 0;
+      foreach (reqs[key]) begin
+        if (int'(reqs[key].cls) == k && !reqs[key].credit_due && shown < 3) begin
+          waiting = {
+            waiting,
+            $sformatf("; %s accepted at cycle %0d", req_text(reqs[key]), reqs[key].accept_cycle)
+          };
+          shown++;
+        end
+      end
+      fail("credit return", $sformatf(
+           "%s credit returned early: %0d held by the requester and %0d requests not yet committed or completed, %0d configured%s",
+           cls_e'(k),
+           credits_held[k],
+           credits_not_due[k],
+           CREDITS[k],
+           waiting
+           ));
+    end
   endfunction
 
   function automatic void monitor_credits();
@@ -785,6 +830,7 @@ module awl_checker
     r.misroute = 1'b0;
     r.maybe_misroute = 1'b0;
     reqs[key] = r;
+    if (r.cls == CLS_RD) credit_due(key);
     return 1'b1;
   endfunction
 
@@ -900,12 +946,19 @@ module awl_checker
     end
     reads_checked++;
     forget_order(r);
+    credit_due(key);
     reqs.delete(key);
   endfunction
 
   function automatic void monitor_response();
     int key = key_of(CLS_RD, o_crsp_src, o_crsp_tag);
     if (rsp_open && !o_crsp_valid) fail("response beats", "valid low between the two beats");
+    // A refused read is answered from the cycle its response is presented.
+    if (o_crsp_valid && reqs.exists(
+            key
+        ) && reqs[key].cls == CLS_RD && !reqs[key].committed &&
+            (reqs[key].illegal || reqs[key].misroute || reqs[key].maybe_misroute))
+      credit_due(key);
     if (!(o_crsp_valid && i_crsp_ready)) return;
     if (!rsp_open) begin
       if (o_crsp_last) begin
@@ -969,6 +1022,7 @@ module awl_checker
     end
     writes_checked++;
     forget_order(r);
+    credit_due(key);
     reqs.delete(key);
   endfunction
 
@@ -1135,10 +1189,14 @@ module awl_checker
     monitor_credits();
     monitor_write_data();
     if (o_hint_valid && i_hint_ready) u_model.hint(o_hint_core, o_hint_line);
+    u_model.note_trk_free(i_trk_free);
     monitor_commit();
+    u_model.hint_cycle(i_slot_release, i_slot_release_cls, int'(i_slot_release_slot),
+                       o_hint_valid && i_hint_ready, o_hint_core, o_hint_line);
     u_model.settle();
     monitor_response();
     monitor_completions();
+    check_credits_due();
     monitor_axi_write();
     monitor_axi_read();
     monitor_progress();
@@ -1255,6 +1313,14 @@ module awl_checker
     $display("CHECKER: %0d reads, %0d writes, %0d commits, %0d write-backs, %0d hints checked",
              reads_checked, writes_checked, u_model.commits_seen, u_model.write_backs_checked,
              u_model.hints_checked);
+    $display(
+        "CHECKER: %0d hint merges (%0d into the leaving head), %0d drops (%0d while the head left)",
+        u_model.hint_merges, u_model.hint_edge_merges, u_model.hint_drops, u_model.hint_edge_drops);
+    $display(
+        "CHECKER: %0d victims checked against the tiers (%0d invalid, %0d over maximum, %0d above minimum, %0d other, %0d at the requester's maximum), %0d skipped",
+        u_model.victim_checks, u_model.victim_tiers[0], u_model.victim_tiers[1],
+        u_model.victim_tiers[2], u_model.victim_tiers[3], u_model.victim_tiers[4],
+        u_model.victim_skips);
     $display("CHECKER: %0d errors, %0d in the model", error_count, u_model.error_count);
     foreach (check_errors[name]) $display("CHECKER:   %s %0d", name, check_errors[name]);
     foreach (u_model.check_errors[name])

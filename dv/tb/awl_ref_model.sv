@@ -125,6 +125,7 @@ module awl_ref_model
   bit view_dirty[SETS][WAYS];
   logic [PID_W-1:0] view_owner[SETS][WAYS];
   bit view_suspect[SETS][WAYS];  // row written while a tag parity error was armed
+  longint view_time[SETS][WAYS];  // cycle of the last allocation into the way
   int occ[PARTS];
 
   // REGISTERS SEEN ON APB
@@ -161,6 +162,34 @@ module awl_ref_model
   // HINTS
   int hint_credit[logic [CORE_W+LINE_W-1:0]];
 
+  // HINT QUEUE
+  // A hint joins the queue in the cycle its stash's ST slot is released, and the rules for that
+  // cycle are applied before the head that leaves in it is taken off.
+  localparam int HINT_ENTRIES = 32;
+  typedef logic [CORE_W+LINE_W-1:0] hint_key_t;
+  hint_key_t hint_pending[int];  // by ST header entry
+  hint_key_t hint_q[$];
+  longint hint_drops;
+  int hint_merges;
+  int hint_edge_drops;  // dropped in a cycle in which the head left
+  int hint_edge_merges;  // merged into the head that left in the same cycle
+
+  // VICTIM TIERS
+  // The tier flags are registered from the counters, so a victim is accepted when it is in the
+  // lowest tier for the occupancy of any of the last FLAG_WINDOW cycles.
+  localparam int FLAG_WINDOW = 8;
+  bit trk_way_valid[TRACKERS];
+  int trk_set[TRACKERS];
+  int trk_way[TRACKERS];
+  longint trk_alloc_cycle[TRACKERS];
+  longint trk_busy_last[TRACKERS];
+  longint trk_free_last[TRACKERS];
+  int occ_hist[FLAG_WINDOW+1][PARTS];  // occupancy at the start of each recent cycle, newest first
+  int victim_checks;
+  int victim_skips;
+  int victim_tiers[5];  // checked victims by tier, and 4 for requesters at their maximum
+  int victim_modes[3];  // checked victims by the requester's enforcement mode
+
   longint now;
   int commits_seen;
   int write_backs_checked;
@@ -192,6 +221,8 @@ module awl_ref_model
 
   function automatic void tick(longint cycle);
     now = cycle;
+    for (int k = FLAG_WINDOW; k > 0; k--) occ_hist[k] = occ_hist[k-1];
+    for (int p = 0; p < PARTS; p++) occ_hist[0][p] = occ[p];
     while (recent.size() > 0 && recent[0].cycle + RECENT_WINDOW < now) void'(recent.pop_front());
   endfunction
 
@@ -235,6 +266,9 @@ module awl_ref_model
     inst_trk.delete();
     fill_err_due.delete();
     hint_credit.delete();
+    hint_pending.delete();
+    hint_q.delete();
+    hint_drops = 0;
     recent.delete();
     for (int e = 0; e < WB_ENTRIES; e++) wbx[e] = '{kind: WB_VICTIM, default: '0};
     for (int t = 0; t < TRACKERS; t++) begin
@@ -243,7 +277,14 @@ module awl_ref_model
       trk_ar_pending[t] = 1'b0;
       trk_inst[t] = -1;
       trk_readers[t] = 0;
+      trk_way_valid[t] = 1'b0;
+      trk_set[t] = 0;
+      trk_way[t] = 0;
+      trk_alloc_cycle[t] = 0;
+      trk_busy_last[t] = 0;
+      trk_free_last[t] = 0;
     end
+    for (int k = 0; k <= FLAG_WINDOW; k++) for (int p = 0; p < PARTS; p++) occ_hist[k][p] = 0;
     for (int s = 0; s < SETS; s++) begin
       for (int w = 0; w < WAYS; w++) begin
         view_line[s][w] = '0;
@@ -251,6 +292,7 @@ module awl_ref_model
         view_dirty[s][w] = 1'b0;
         view_owner[s][w] = '0;
         view_suspect[s][w] = 1'b0;
+        view_time[s][w] = 0;
       end
     end
     for (int p = 0; p < PARTS; p++) begin
@@ -280,6 +322,13 @@ module awl_ref_model
     commits_seen = 0;
     write_backs_checked = 0;
     hints_checked = 0;
+    hint_merges = 0;
+    hint_edge_drops = 0;
+    hint_edge_merges = 0;
+    victim_checks = 0;
+    victim_skips = 0;
+    victim_tiers = '{0, 0, 0, 0, 0};
+    victim_modes = '{0, 0, 0};
     trace_on = $value$plusargs("CHK_TRACE=%h", trace_line);
     inst_next = 0;
     reset_state();
@@ -454,6 +503,182 @@ module awl_ref_model
       fail("stash", $sformatf("line %h allocated by a stash with stash mode off", c.op.line));
   endfunction
 
+  // VICTIM CHOICE
+  function automatic void note_trk_free(logic [TRACKERS-1:0] free);
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (free[t]) trk_free_last[t] = now;
+      else trk_busy_last[t] = now;
+    end
+  endfunction
+
+  // A way may still be held when a tracker installed into it recently or was busy recently, and
+  // is held for certain when that tracker has shown busy for the whole window.
+  function automatic bit way_maybe_held(int set, int way);
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (trk_way_valid[t] && trk_set[t] == set && trk_way[t] == way &&
+          (now - trk_alloc_cycle[t] <= longint'(FLAG_WINDOW) ||
+           now - trk_busy_last[t] <= longint'(FLAG_WINDOW)))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int way_held_by(int set, int way);
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (trk_way_valid[t] && trk_set[t] == set && trk_way[t] == way &&
+          now - trk_alloc_cycle[t] > longint'(FLAG_WINDOW) &&
+          now - trk_free_last[t] > longint'(FLAG_WINDOW))
+        return t;
+    end
+    return -1;
+  endfunction
+
+  // Tier of a way for the occupancy of cycle index k of the history: 0 invalid, 1 owner over its
+  // maximum, 2 owner above its minimum, 3 the rest.
+  function automatic int way_tier(int set, int way, int k);
+    int owner;
+    if (!view_valid[set][way]) return 0;
+    owner = int'(view_owner[set][way]);
+    if (occ_hist[k][owner] > int'(live[owner].max_lines)) return 1;
+    if (occ_hist[k][owner] > int'(live[owner].min_lines)) return 2;
+    return 3;
+  endfunction
+
+  function automatic string set_text(int set);
+    string text = "";
+    for (int w = 0; w < WAYS; w++) begin
+      if (view_valid[set][w])
+        text = {
+          text,
+          $sformatf(
+              " w%0d:p%0d/occ%0d/min%0d/max%0d/mode%0d allocated %0d cycles ago",
+              w,
+              view_owner[set][w],
+              occ[view_owner[set][w]],
+              live[view_owner[set][w]].min_lines,
+              live[view_owner[set][w]].max_lines,
+              live[view_owner[set][w]].mode,
+              now - view_time[set][w]
+          )
+        };
+      else text = {text, $sformatf(" w%0d:invalid", w)};
+      for (int t = 0; t < TRACKERS; t++) begin
+        if (trk_way_valid[t] && trk_set[t] == set && trk_way[t] == w)
+          text = {
+            text,
+            $sformatf(
+                "(tracker %0d of line %h: allocated %0d, busy %0d, free %0d cycles ago)",
+                t,
+                trk_line[t],
+                now - trk_alloc_cycle[t],
+                now - trk_busy_last[t],
+                now - trk_free_last[t]
+            )
+          };
+      end
+    end
+    return text;
+  endfunction
+
+  // Checks the victim of an allocation against the tiers, before the set changes. A check whose
+  // inputs sit in a table commit window or in a way with a parity error is skipped.
+  function automatic void check_victim(commit_t c, int set, int way);
+    int pid = int'(c.op.pid);
+    part_entry_t entry = live[pid];
+    int holder;
+    int best;
+    int tier;
+    bit at_all;
+    bit at_none;
+    bit ok;
+    if (set >= SETS || way >= WAYS) return;
+    holder = way_held_by(set, way);
+    if (holder >= 0)
+      fail("victim", $sformatf(
+           "line %h allocated into set %0d way %0d, held by open tracker %0d of line %h",
+           c.op.line,
+           set,
+           way,
+           holder,
+           trk_line[holder]
+           ));
+    if (table_window(pid)) begin
+      victim_skips++;
+      return;
+    end
+    for (int w = 0; w < WAYS; w++) begin
+      if (view_suspect[set][w] || (view_valid[set][w] && table_window(
+              int'(view_owner[set][w])
+          ))) begin
+        victim_skips++;
+        return;
+      end
+    end
+
+    // a quota requester at its maximum replaces only its own lines
+    if (entry.mode == ENF_QUOTA) begin
+      at_all  = 1'b1;
+      at_none = 1'b1;
+      for (int k = 0; k <= FLAG_WINDOW; k++) begin
+        if (occ_hist[k][pid] >= int'(entry.max_lines)) at_none = 1'b0;
+        else at_all = 1'b0;
+      end
+      if (!at_all && !at_none) begin
+        victim_skips++;
+        return;
+      end
+      if (at_all) begin
+        victim_checks++;
+        victim_tiers[4]++;
+        victim_modes[int'(entry.mode)]++;
+        if (!(view_valid[set][way] && int'(view_owner[set][way]) == pid))
+          fail("victim", $sformatf(
+               "line %h pid %0d at its maximum %0d in quota mode replaced set %0d way %0d, not its own line:%s",
+               c.op.line,
+               pid,
+               entry.max_lines,
+               set,
+               way,
+               set_text(
+                   set
+               )
+               ));
+        return;
+      end
+    end
+
+    ok   = 1'b0;
+    tier = way_tier(set, way, 0);
+    for (int k = 0; k <= FLAG_WINDOW && !ok; k++) begin
+      best = 4;
+      for (int w = 0; w < WAYS; w++) begin
+        if (entry_allows_way(entry, w) && !way_maybe_held(set, w) && way_tier(set, w, k) < best)
+          best = way_tier(set, w, k);
+      end
+      if (way_tier(set, way, k) <= best) begin
+        ok   = 1'b1;
+        tier = way_tier(set, way, k);
+      end
+    end
+    victim_checks++;
+    victim_tiers[tier]++;
+    victim_modes[int'(entry.mode)]++;
+    if (!ok)
+      fail("victim", $sformatf(
+           "line %h pid %0d took set %0d way %0d (tier %0d), a candidate of a lower tier was free:%s",
+           c.op.line,
+           pid,
+           set,
+           way,
+           way_tier(
+               set, way, 0
+           ),
+           set_text(
+               set
+           )
+           ));
+  endfunction
+
   // WRITE-BACK ENTRIES
   function automatic bit line_wb_pending(line_t line, longint since);
     for (int e = 0; e < WB_ENTRIES; e++) begin
@@ -513,6 +738,7 @@ module awl_ref_model
              ));
     end
     exp.alloc = 1'b1;
+    check_victim(c, set, way);
     if (view_valid[set][way]) begin
       exp.evict   = 1'b1;
       exp.dec_pid = view_owner[set][way];
@@ -530,6 +756,7 @@ module awl_ref_model
     view_dirty[set][way] = dirty;
     view_owner[set][way] = c.op.pid;
     view_suspect[set][way] = 1'b0;
+    view_time[set][way] = now;
   endfunction
 
   function automatic void compare_effects(commit_t c, expect_t exp);
@@ -670,12 +897,17 @@ module awl_ref_model
       trk_readers[t] = 1;
       inst_has_way[inst] = c.trk_has_way;
       inst_trk[inst] = t;
+      // The victim is checked against the ways held before this allocation.
       if (c.trk_has_way) install(c, set, int'(c.way), 1'b0, 1'b0, exp);
       else if (live[c.op.pid].mode == ENF_OFF && !live[c.op.pid].no_alloc && !table_window(
               int'(c.op.pid)
           ))
         fail("way mask", $sformatf(
              "read miss of %h, pid %0d may allocate, no way installed", line, c.op.pid));
+      trk_way_valid[t] = c.trk_has_way;
+      trk_set[t] = set;
+      trk_way[t] = int'(c.way);
+      trk_alloc_cycle[t] = now;
     end else begin
       fail("commit record", $sformatf("read of %h committed with no outcome", line));
     end
@@ -753,6 +985,7 @@ module awl_ref_model
       if (!hint_credit.exists({core, line})) hint_credit[{core, line}] = 0;
       hint_credit[{core, line}]++;
     end
+    if (is_stash) record_hint(c, hint_req, core);
     remember(c, bank_write);
   endfunction
 
@@ -993,6 +1226,79 @@ module awl_ref_model
     hints_checked++;
   endfunction
 
+  // A stash that wrote the line and asked for a hint in mode LLC plus hint leaves it pending on its
+  // ST slot until the slot is released.
+  function automatic void record_hint(commit_t c, bit hint_req, logic [CORE_W-1:0] core);
+    bit want_now = hint_req && req_mode == STASH_HINT;
+    bit want_alt = hint_req && req_mode_alt == STASH_HINT;
+    int slot = int'(c.op.slot);
+    if (c.op.hint != want_now && c.op.hint != want_alt)
+      fail("hint", $sformatf(
+           "stash of line %h carries hint %0b, the request asked %0b in stash mode %s",
+           c.op.line,
+           c.op.hint,
+           hint_req,
+           req_mode.name()
+           ));
+    if (!(c.op.hint && c.llc_written)) return;
+    if (c.op.core != core)
+      fail("hint", $sformatf(
+           "stash of line %h carries core %0d, the request named %0d", c.op.line, c.op.core, core));
+    if (hint_pending.exists(slot))
+      fail("hint queue", $sformatf(
+           "ST entry %0d records a hint for line %h with one still pending", slot, c.op.line));
+    hint_pending[slot] = {core, c.op.line};
+  endfunction
+
+  function automatic bit hint_queued(hint_key_t key);
+    foreach (hint_q[i]) if (hint_q[i] == key) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // One cycle of the queue: the hint of a released ST slot is merged, dropped or appended against
+  // the queue as it stands at the start of the cycle, and then the head taken in the cycle leaves.
+  function automatic void hint_cycle(bit freed, cls_e cls, int slot, bit taken,
+                                     logic [CORE_W-1:0] core, line_t line);
+    hint_key_t key;
+    bit head_leaves;
+    head_leaves = taken && hint_q.size() > 0 && hint_q[0] == {core, line};
+    if (freed && cls == CLS_ST && hint_pending.exists(slot)) begin
+      key = hint_pending[slot];
+      hint_pending.delete(slot);
+      if (hint_queued(key)) begin
+        hint_merges++;
+        if (head_leaves && hint_q[0] == key) hint_edge_merges++;
+      end else if (hint_q.size() >= HINT_ENTRIES) begin
+        hint_drops++;
+        if (head_leaves) hint_edge_drops++;
+      end else begin
+        hint_q.push_back(key);
+      end
+    end
+    if (!taken) return;
+    if (hint_q.size() == 0) begin
+      fail("hint queue", $sformatf("hint for line %h core %0d sent from an empty queue", line, core
+           ));
+    end else if (hint_q[0] != {core, line}) begin
+      fail("hint queue", $sformatf(
+           "hint for line %h core %0d sent, expected the head, line %h core %0d (%0d queued)",
+           line,
+           core,
+           hint_q[0][LINE_W-1:0],
+           hint_q[0][CORE_W+LINE_W-1:LINE_W],
+           hint_q.size()
+           ));
+      foreach (hint_q[i]) begin
+        if (hint_q[i] == {core, line}) begin
+          hint_q.delete(i);
+          break;
+        end
+      end
+    end else begin
+      void'(hint_q.pop_front());
+    end
+  endfunction
+
   // APB
   function automatic void apb_write(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data);
     case ({
@@ -1067,6 +1373,9 @@ module awl_ref_model
     if (addr == 12'h0A0) begin
       if (!data[1]) double_armed = 1'b0;
       if (!data[2]) parity_armed = 1'b0;
+    end else if (addr == 12'h078) begin
+      if (quiet && hint_pending.size() == 0 && longint'(data) != hint_drops)
+        fail("hint queue", $sformatf("HINT_DROP_COUNT reads %0d, expected %0d", data, hint_drops));
     end else if (addr >= 12'h200 && addr < 12'h280) begin
       p = int'(addr[6:2]);
       if (quiet && int'(data[OCC_W-1:0]) != occ[p])
@@ -1168,6 +1477,16 @@ module awl_ref_model
     foreach (fill_err_due[i])
     fail("fill error", $sformatf("failed fill of tracker %0d never invalidated its way", inst_trk[i]
          ));
+    if (hint_q.size() > 0)
+      fail("hint queue", $sformatf(
+           "%0d hints queued with the hint channel idle, first line %h core %0d",
+           hint_q.size(),
+           hint_q[0][LINE_W-1:0],
+           hint_q[0][CORE_W+LINE_W-1:LINE_W]
+           ));
+    foreach (hint_pending[slot])
+    fail("hint queue", $sformatf(
+         "ST entry %0d still holds the hint of line %h", slot, hint_pending[slot][LINE_W-1:0]));
   endfunction
 
   // Memory against the model: every line that is not dirty in the cache and not in flight holds

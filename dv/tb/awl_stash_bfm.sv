@@ -33,6 +33,7 @@ module awl_stash_bfm
     // HINT
     input  logic              i_hint_valid,
     output logic              o_hint_ready,
+    input  logic              i_hint_take,   // ready forced high by the testbench in this cycle
     input  logic [CORE_W-1:0] i_hint_core,
     input  logic [LINE_W-1:0] i_hint_line,
 
@@ -294,7 +295,7 @@ module awl_stash_bfm
 
     // completions and hints
     if (i_scmp_valid && o_scmp_ready) take_completion();
-    if (i_hint_valid && o_hint_ready) begin
+    if (i_hint_valid && (o_hint_ready || i_hint_take)) begin
       h.core  = i_hint_core;
       h.line  = i_hint_line;
       h.cycle = cycle;
@@ -370,7 +371,7 @@ module awl_stash_bfm
 
   a_hint_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_hint_valid && !o_hint_ready |=> i_hint_valid && $stable(
+      i_hint_valid && !o_hint_ready && !i_hint_take |=> i_hint_valid && $stable(
       {i_hint_core, i_hint_line}
   ))
   else note_error("hint changed while stalled");

@@ -184,6 +184,15 @@ module tb_top;
   commit_t commit;
   logic [TRACKERS-1:0] trk_free;
   logic [WB_ENTRIES-1:0] wb_free;
+  logic slot_release;
+  cls_e slot_release_cls;
+  logic [SLOT_W-1:0] slot_release_slot;
+  logic slot_read;
+  cls_e slot_read_cls;
+  logic in_valid;
+  logic in_ready;
+  logic hint_ready_bfm;
+  logic hint_take;
 
   // CLOCK AND CYCLE COUNT
 
@@ -323,11 +332,36 @@ module tb_top;
   assign commit   = u_dut.u_tagpipe.o_commit;
   assign trk_free = u_dut.\u_mshr.u_trk .o_free;
   assign wb_free  = u_dut.\u_mshr.u_wb .o_free;
+  assign in_valid = 1'b0;
+  assign in_ready = 1'b0;
 `else
   assign commit   = u_dut.commit;
   assign trk_free = u_dut.trk_free;
   assign wb_free  = u_dut.wb_free;
+  assign in_valid = u_dut.u_mshr.o_in_valid;
+  assign in_ready = u_dut.u_mshr.i_in_ready;
 `endif
+
+  // The slot read port and the release of awl_data are unit ports, which a netlist keeps.
+  assign slot_release = u_dut.u_data.o_slot_release;
+  assign slot_release_cls = cls_e'(u_dut.u_data.o_slot_release_cls);
+  assign slot_release_slot = u_dut.u_data.o_slot_release_slot;
+  assign slot_read = u_dut.u_data.o_slot_rd_valid;
+  assign slot_read_cls = cls_e'(u_dut.u_data.o_slot_rd_cls);
+
+  // HINT READY AROUND A SLOT RELEASE
+  // A hint joins the queue in the cycle its ST slot is released, and the slot is read in the cycle
+  // before. With hint_take_offset -1, 0 or 1 an armed test raises the hint ready for one cycle
+  // before, at or after the next release of an ST slot.
+  bit   hint_take_armed = 1'b0;
+  int   hint_take_offset = 0;
+  logic release_st_last;
+  always @(posedge clk) release_st_last <= slot_release && slot_release_cls == CLS_ST;
+  assign hint_take = hint_take_armed && hint_valid &&
+      ((hint_take_offset < 0 && slot_read && slot_read_cls == CLS_ST) ||
+       (hint_take_offset == 0 && slot_release && slot_release_cls == CLS_ST) ||
+       (hint_take_offset > 0 && release_st_last));
+  assign hint_ready = hint_ready_bfm || hint_take;
 
   // FORMAL PROPERTIES AS ASSERTIONS
   awl_formal_check #(
@@ -439,7 +473,8 @@ module tb_top;
       .i_scmp_tag(scmp_tag),
       .i_scmp_status(scmp_status),
       .i_hint_valid(hint_valid),
-      .o_hint_ready(hint_ready),
+      .o_hint_ready(hint_ready_bfm),
+      .i_hint_take(hint_take),
       .i_hint_core(hint_core),
       .i_hint_line(hint_line),
       .i_crd_st(crd_st)
@@ -610,7 +645,11 @@ module tb_top;
       .o_apb_pready(apb_pready),
       .o_apb_pslverr(apb_pslverr),
       .o_irq(irq),
-      .i_commit(commit)
+      .i_commit(commit),
+      .i_trk_free(trk_free),
+      .i_slot_release(slot_release),
+      .i_slot_release_cls(slot_release_cls),
+      .i_slot_release_slot(slot_release_slot)
   );
 
   // TEST STATE
@@ -1686,6 +1725,10 @@ module tb_top;
   `include "stash_hit_hints.svh"
   `include "maint_held_way.svh"
   `include "part_commit_atomic.svh"
+  `include "hint_queue_edge.svh"
+  `include "in_priority.svh"
+  `include "victim_tiers_traffic.svh"
+  `include "trk_commit_load.svh"
   /* verilator lint_on UNUSEDSIGNAL */
 
   initial begin
@@ -1701,7 +1744,7 @@ module tb_top;
     reset_dut(8);
     wait_ready();
     test_go = 1'b1;
-    if (!(test_name inside {"smoke_paths", "reset_mid_traffic", "reset_first_cycle", "random_traffic", "corner_set_all_held", "corner_wb_read_race", "corner_read_wb_buffer", "corner_stash_evict", "corner_mask_shrink", "corner_same_set_pairs", "corner_credit_cycling", "corner_last_resource", "corner_fill_interleave", "corner_ecc_poison", "review_part_full_wb_full", "review_poll_wb_line", "review_maint_clean_done", "credits_classes", "stash_modes", "axi_errors", "perf_read_hits", "perf_stream_miss", "perf_isolation", "registers", "cex_class_order", "cex_late_forward", "cex_reserve", "cex_line_order", "cex_set_order", "cex_wake_from_issue", "cex_reserve_counts_p4", "cex_window", "cex_window_depth", "p1_line_sleeper", "p2_set_sleeper", "stash_mode_accept", "credit_return", "arb_weights", "cex_single_reservation", "maint_bound", "part_mode_changes", "stash_quota_hints", "ingress_starvation", "maint_bound_urgent", "random_traffic_full", "victim_quota", "maint_range_edges", "stash_hit_hints", "maint_held_way", "part_commit_atomic"}))
+    if (!(test_name inside {"smoke_paths", "reset_mid_traffic", "reset_first_cycle", "random_traffic", "corner_set_all_held", "corner_wb_read_race", "corner_read_wb_buffer", "corner_stash_evict", "corner_mask_shrink", "corner_same_set_pairs", "corner_credit_cycling", "corner_last_resource", "corner_fill_interleave", "corner_ecc_poison", "review_part_full_wb_full", "review_poll_wb_line", "review_maint_clean_done", "credits_classes", "stash_modes", "axi_errors", "perf_read_hits", "perf_stream_miss", "perf_isolation", "registers", "cex_class_order", "cex_late_forward", "cex_reserve", "cex_line_order", "cex_set_order", "cex_wake_from_issue", "cex_reserve_counts_p4", "cex_window", "cex_window_depth", "p1_line_sleeper", "p2_set_sleeper", "stash_mode_accept", "credit_return", "arb_weights", "cex_single_reservation", "maint_bound", "part_mode_changes", "stash_quota_hints", "ingress_starvation", "maint_bound_urgent", "random_traffic_full", "victim_quota", "maint_range_edges", "stash_hit_hints", "maint_held_way", "part_commit_atomic", "hint_queue_edge", "in_priority", "victim_tiers_traffic", "trk_commit_load"}))
       end_test($sformatf("unknown test %s", test_name));
   end
 
@@ -2096,6 +2139,38 @@ module tb_top;
     wait (test_go);
     if (test_name == "part_commit_atomic") begin
       test_part_commit_atomic();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "hint_queue_edge") begin
+      test_hint_queue_edge();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "in_priority") begin
+      test_in_priority();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "victim_tiers_traffic") begin
+      test_victim_tiers_traffic();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "trk_commit_load") begin
+      test_trk_commit_load();
       end_test();
     end
   end
