@@ -416,6 +416,42 @@ Tests
        misses, with ``i_sreq_hint`` set and clear, and a partial miss; hints only in modes 2 and
        3 and only when asked for, a partial hit merged without memory traffic, allocation in modes
        1 to 3 and write-through in mode 0
+   * - ``hint_queue_edge``
+     - small
+     - with the hint channel held and 32 distinct hints queued, a stash hit with a hint, new or equal
+       to the head, while the hint ready is raised for one cycle one cycle before, in or one cycle
+       after the release of the stash's ST slot, three rounds of the six cases (see Hint queue
+       edge). After the channel is released every hint is counted, and ``HINT_DROP_COUNT`` must
+       rise by the drops that the rules give
+   * - ``in_priority``
+     - small
+     - 48 read misses to set 0 fail with an RRESP error while reads, full-line writes and stashes
+       keep the RD, WB and ST classes waiting on sets of the other tag and data banks, with
+       ``ARB_WEIGHT`` 0xFFFF and then 0xFFF1. At most two picks of other classes between the
+       acceptance of each ``OP_FILL_ERR`` operation by ingress and its pick (see Class IN
+       priority), and at least half of the operations must arrive while the other classes were
+       picked in 15 of the 20 cycles before
+   * - ``victim_tiers_traffic``
+     - small, 2 seeds
+     - five partitions in modes off, way mask, quota and 3, with minimums and maximums that put
+       lines in every tier, random reads, writes and stashes over more than twice as many lines per
+       set as ways with 20% backpressure and jittered memory latency. Four phases with new entries,
+       each with an invalidate by partition and one more entry change under the traffic. The
+       checker takes every allocation against the tiers (see Victim tiers under traffic), and at
+       least 10 victims of each tier and of quota requesters at their maximum, and 20 for
+       requesters of each mode, must be checked
+   * - ``trk_commit_load``
+     - small, full
+     - one read miss per tracker with R held (exactly ``TRACKERS`` ARs and reads in flight), four
+       readers on 8 of the lines, a fifth reader and 8 misses past the pool (``RET_TRK_FULL``
+       seen), then the fills interleaved and reordered, with one more read of each line sent as
+       soon as the first R beat of its fill is seen. Every line is read from memory exactly once,
+       and at least one read must merge, or be returned, within 8 cycles after the last R beat of
+       its fill. Then bursts of 96 requests of each
+       kind (read, full and partial write, full and partial stash, reserved core opcode, read and
+       reserved stash opcodes, misrouted read, write and stash) back to back, without and then with
+       60% backpressure on responses and completions. Each class must return exactly one credit
+       per request, and the checker's credit rule holds throughout (see Credit returns)
 
 Victim cases
 ------------
@@ -498,6 +534,85 @@ shared by the cases, so its ``OCC`` is compared by difference.
      - above minimum
      - way mask 0
      - none, written through
+
+Hint queue edge
+---------------
+
+The interface specification (section "Stashes") decides the two cases in the cycle the head
+leaves: a new hint that finds 32 queued is dropped and counted even when the head leaves, and a
+new hint equal to the leaving head is merged and not sent again. The ports do not show the cycle
+in which a hint joins the queue. The partition and stash notes (section "Hint queue") place it in
+the cycle in which ``awl_data`` releases the stash's ST slot (``o_slot_release``), whose slot
+read comes in the cycle before (interface specification, section "Data banks"). The testbench
+reads these unit ports and, when a test arms it, raises ``i_hint_ready`` for one cycle at an
+offset of -1, 0 or +1 from the release. The test checks that the ready fell in the intended cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - New hint
+     - Hint equal to the head
+   * - -1
+     - queued and sent once
+     - queued again and sent a second time
+   * - 0
+     - dropped and counted
+     - merged, sent once
+   * - +1
+     - dropped and counted
+     - merged, sent once
+
+The checker keeps a model of the queue in every test. A stash that wrote the line with a hint
+asked for in mode LLC plus hint leaves its hint pending on its ST slot. At the slot's release the
+hint is merged, dropped or appended against the queue as it stands at the start of the cycle, and
+then the head taken in that cycle leaves. Every hint sent must be the model's head, reads of
+``HINT_DROP_COUNT`` are compared with the model's drops while the slice is quiet and no hint is
+pending, and the queue must be empty at every quiescent point.
+
+Class IN priority
+-----------------
+
+The issue rules give class IN priority over every other class, including urgent entries. A class
+IN operation (``OP_FILL_ERR``) is taken by ingress from ``awl_mshr`` on ``o_in_valid`` and
+``i_in_ready``, which the testbench reads, and shows in the commit record five cycles after its
+pick (pick, then P0 to P4). ``in_priority`` keeps every other operation away from the line, the
+tag bank and the data bank of the class IN operation, so that nothing in the issue rules can hold
+it once it is eligible. Every commit of another class that comes at least six cycles after the
+acceptance and before the class IN commit was picked after the acceptance. The specification gives
+no figure for the cycles from acceptance to the first eligible cycle, so we allow two such picks.
+Without the priority an operation waits for the current class to use its weight of 15, or for the
+urgent reads of weight 1.
+
+Victim tiers under traffic
+--------------------------
+
+The checker takes every allocation against the victim tiers, in every test. Before the model's
+view of the set changes, the candidates are the ways that the requester's mode and live mask
+allow, less every way that may still be held by a tracker. A way counts as possibly held when a
+tracker installed into it in the last 8 cycles or showed busy on the tracker free vector in the
+last 8 cycles, and the victim must not be a way whose tracker has shown busy for all of the last 8
+cycles. The tier of a way comes from its owner's occupancy and the owner's live minimum and
+maximum. Because the flags that victim choice uses are registered from the counters and
+operations in the pipeline decide with older flags, the victim is accepted when it lies in the
+lowest tier among the candidates for the occupancy of any of the last 8 cycles. A quota requester
+at or over its maximum in all of those cycles must replace one of its own lines. The check is
+skipped, and counted as skipped, within 8 cycles of a table commit of the requester or of an owner
+in the set, for a quota requester that crossed its maximum in the window, and for a set with a tag
+parity error. RRIP order within a tier is not checked, because the model does not keep RRPV.
+
+Credit returns
+--------------
+
+The checker holds every credit return to the interface specification, section "Credits", in every
+test. A read's credit is due once the read has committed, or has been answered when it was
+misrouted or illegal, and a write's or stash's credit once its completion has been taken. The
+specification does not say whether a refused read is answered when its response is presented or
+when it is taken, so the checker takes the first cycle in which the response is presented. In every
+cycle, the credits that the requester holds plus the requests of that class whose credit is not
+yet due must not exceed the configured count. Together with the quiescent check, which requires
+every credit back, this gives exactly one credit per request and none ahead of its rule, whatever
+the cycle timing of the counters.
 
 Injection polling
 -----------------
@@ -632,12 +747,14 @@ test named in the second column was added for it.
    * - way-mask shrink while dirty lines in the removed ways are hit
      - ``corner_mask_shrink``
    * - victim choice favors partitions over their maximum
-     - ``victim_quota``
+     - ``victim_quota``, and under traffic the checker's tier check in every test and
+       ``victim_tiers_traffic``
    * - a partition at or under its minimum is spared as a victim
-     - ``victim_quota``
+     - ``victim_quota``, the checker's tier check, ``victim_tiers_traffic``
    * - quota mode: a partition at or over its maximum replaces only its own lines, and does not
        allocate without one; an empty mask does not allocate; the miss is still served
-     - ``victim_quota``
+     - ``victim_quota``, the checker's tier check (own lines under traffic),
+       ``victim_tiers_traffic``
    * - enforcement mode 3 acts as quota mode, stash mode 3 as LLC plus hint
      - ``victim_quota``, ``stash_hit_hints``
    * - a stash hit, partial or full, sends a hint only in mode LLC plus hint and only when
@@ -647,6 +764,14 @@ test named in the second column was added for it.
      - ``credits_classes``, ``credit_return``, ``reset_first_cycle``
    * - arbitration weights
      - ``arb_weights``
+   * - class IN ahead of the urgent entries and the weighted round robin
+     - ``in_priority``
+   * - a read's credit only after its commit, a write's or stash's only after its completion, one
+       per request, for every opcode back to back
+     - the checker's credit rule in every test, ``trk_commit_load``
+   * - every tracker busy, merges up to four readers, fills of many trackers landing together,
+       merges around a fill, misses past the pool held
+     - ``trk_commit_load``, ``corner_set_all_held``, ``credits_classes``
    * - starvation bound of 128 + N - 1 eligible cycles
      - ``ingress_starvation``
    * - misrouted requests: ERR, log, count, interrupt, and the check off
@@ -662,6 +787,12 @@ test named in the second column was added for it.
      - ``stash_modes``
    * - a full 32-entry queue drops and counts
      - ``stash_modes``, ``stash_quota_hints``
+   * - a hint dropped on a full queue even when the head leaves in that cycle, and a hint equal to
+       the leaving head merged and not sent again
+     - ``hint_queue_edge``
+   * - hints sent in queue order, merged and dropped by the rules, drops counted in
+       ``HINT_DROP_COUNT``
+     - the checker's hint queue model in every test, ``hint_queue_edge``
    * - a stalled hint channel never stalls a request
      - ``stash_quota_hints``
    * - retry queue for set conflicts and a full tracker pool, without starvation
@@ -683,17 +814,16 @@ test named in the second column was added for it.
      - the checker's maintenance bound in every test, ``maint_bound``, ``maint_bound_urgent``,
        ``arb_weights``
 
-Items with no top-level check:
+Items with no top-level check, or with a partial one:
 
-- the hint queue rules at the cycle of a dequeue: a hint dropped on a full queue even when the
-  head leaves in that cycle, and a hint equal to the leaving head merged and not sent again. The
-  ports do not show the queue occupancy, so a test cannot place a new hint in that cycle without
-  reading the design;
-- the priority of class IN over the arbitrated classes, which is not visible at the ports;
-- victim choice under traffic. The checker checks the way mask and the quota margin in every
-  test, but the tiers only at the quiescent points of ``victim_quota``, because the flags that
-  victim choice are registered from the counters, and operations already in the pipeline decide
-  with older flags (interface specification, section "Table updates and occupancy").
+- the cycle in which a hint joins the queue is taken from the release of its ST slot, a port of
+  ``awl_data`` that the testbench reads. The top-level ports alone cannot place a hint in the
+  cycle the head leaves;
+- the eligibility of a class IN operation is not visible, so ``in_priority`` allows two picks of
+  other classes after its acceptance;
+- victim choice within a tier (RRIP order) under traffic, because the model keeps no RRPV. The
+  tier check accepts the occupancy of any of the last 8 cycles and skips the windows of table
+  commits (see Victim tiers under traffic).
 
 Cover points
 ============
@@ -732,7 +862,16 @@ than 16 bursts in flight):
 - a victim taken against the RRIP order from each tier, a requester at its maximum restricted to
   its own lines, and no allocation at the maximum and with an empty mask (``victim_quota``);
 - a maintenance operation on a way held by an open tracker (``maint_held_way``);
-- at least 50 table commits under misses of the partition (``part_commit_atomic``).
+- at least 50 table commits under misses of the partition (``part_commit_atomic``);
+- a new hint and a hint equal to the head arriving one cycle before, in and one cycle after the
+  cycle the head leaves a full queue, and the checker's count of drops and merges in that cycle
+  (``hint_queue_edge``);
+- class IN operations arriving while the other classes are picked in most cycles
+  (``in_priority``);
+- victims checked in every tier, for requesters of every mode and for quota requesters at their
+  maximum, under traffic (``victim_tiers_traffic``);
+- every tracker with its AR in flight, misses returned with ``RET_TRK_FULL``, and a read merged
+  or returned within 8 cycles after its fill's last R beat (``trk_commit_load``).
 
 Line and branch coverage
 ========================
@@ -864,3 +1003,12 @@ return before the traffic process had started, so a test that then waited for th
 did not wait, and phases meant to run one after the other overlapped. The earlier
 ``perf_isolation`` held A to a limit on all outstanding reads that B's reads kept filled, so A sent
 reads only at the start of its phase and none were answered in the window.
+
+The checker then took on the hint queue model, the victim tier check and the credit rule, and
+``hint_queue_edge``, ``in_priority``, ``victim_tiers_traffic`` and ``trk_commit_load`` were added.
+Every line of the small configuration, the new ones included, ran by ``dv/run_tests.sh`` without
+coverage and with ``TB_CXX_OPT=-O0``: 51 passed and none failed, among them the four seeds of
+``random_traffic``. The tier check took 3,385 and 3,256 victims in the two seeds of
+``victim_tiers_traffic`` and skipped 29 and 38, and between 1,516 and 1,891 in each seed of
+``random_traffic``. The other full-size lines, the unit
+testbenches and the netlist test were not run after these changes.
