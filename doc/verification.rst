@@ -427,9 +427,11 @@ Tests
      - small
      - 48 read misses to set 0 fail with an RRESP error while reads, full-line writes and stashes
        keep the RD, WB and ST classes waiting on sets of the other tag and data banks, with
-       ``ARB_WEIGHT`` 0xFFFF and then 0xFFF1. At most two picks of other classes between the
-       acceptance of each ``OP_FILL_ERR`` operation by ingress and its pick (see Class IN
-       priority), and at least half of the operations must arrive while the other classes were
+       ``ARB_WEIGHT`` 0xFFFF for the first 24. For the other 24 the weights are 0xFFF1, and each
+       failed fill is held while 16 reads sent together with its AR wait, and released 100 to 179
+       cycles later, so that it meets reads that turn urgent. At most two picks of other classes
+       between the acceptance of each ``OP_FILL_ERR`` operation by ingress and its pick (see Class
+       IN priority), and at least half of the operations must arrive while the other classes were
        picked in 15 of the 20 cycles before
    * - ``victim_tiers_traffic``
      - small, 2 seeds

@@ -1412,11 +1412,12 @@ module tb_top;
   logic [LINE_W-1:0] busy_stash_lines[$];
   bit busy_stop = 1'b0;
   bit busy_running = 1'b0;
+  bit busy_reads = 1'b1;
 
   task automatic run_busy();
     busy_running = 1'b1;
     while (!busy_stop) begin
-      if (u_core.queued_reads() < 8)
+      if (busy_reads && u_core.queued_reads() < 8)
         u_core.send(OPC_READ, addr_of(busy_read_lines[$urandom_range(busy_read_lines.size()-1)]),
                     '0, '0, '0, SRC_W'($urandom_range(3)), -1, 0, last_id);
       else if (u_core.outstanding() < RD_CREDITS + WB_CREDITS + 16)

@@ -2,7 +2,9 @@
 // hits to sets of other tag and data banks, and read misses to set 0 fail with an RRESP error, so
 // that each failed fill sends an OP_FILL_ERR operation through class IN. No other operation uses
 // the line, the tag bank or the data bank of that operation, so it is eligible from the cycle after
-// ingress takes it, and no other class may be picked from then on until it is.
+// ingress takes it, and no other class may be picked from then on until it is. In the second half
+// the RD class has weight 1, and each failed fill is released while a burst of reads, sent together
+// with the read miss's AR, waits past the urgency threshold, at offsets that sweep that threshold.
 
 localparam int unsigned IN_PICK_TO_COMMIT = 5;  // pick, then P0 to P4
 // The specification gives no figure for the cycles from the acceptance of an internal operation to
@@ -57,6 +59,8 @@ task automatic test_in_priority();
   int unsigned worst;
   int unsigned loaded;
   longint unsigned limit;
+  longint unsigned ar_before;
+  int unsigned burst_ids[RD_CREDITS];
   logic [TAG_BANK_W-1:0] in_bank;
 
   // every way of every set away from the banks of set 0 holds a line of one class
@@ -80,8 +84,30 @@ task automatic test_in_priority();
     if (i % (FAILS / 2) == 0) reg_write(REG_ARB_WEIGHT, 32'(WEIGHTS[i/(FAILS/2)]));
     line = line_at(0, 500 + i);
     u_mem.inject_rd_error(line, 1'b1);
-    core_read(line, '0, id, SRC_W'(5));
-    wait_core(id, STATUS_ERR, $sformatf("read %0d with an RRESP error", i));
+    if (i < int'(FAILS / 2)) begin
+      core_read(line, '0, id, SRC_W'(5));
+      wait_core(id, STATUS_ERR, $sformatf("read %0d with an RRESP error", i));
+    end else begin
+      // reads of weight 1 turn urgent together, and the fill fails while they are picked
+      if (i == int'(FAILS / 2)) begin
+        busy_reads = 1'b0;
+        while (u_core.queued_reads() > 0) @(posedge clk);
+        wait_cycles(300);
+      end
+      u_mem.hold_r = 1'b1;
+      ar_before = u_mem.ar_count;
+      core_read(line, '0, id, SRC_W'(5));
+      limit = cycle + 2000;
+      while (u_mem.ar_count == ar_before && cycle < limit) @(posedge clk);
+      for (int k = 0; k < RD_CREDITS; k++) begin
+        core_read(busy_read_lines[$urandom_range(busy_read_lines.size()-1)], '0, burst_ids[k],
+                  SRC_W'(k % 4));
+      end
+      wait_cycles(100 + (i * 7) % 80);
+      u_mem.hold_r = 1'b0;
+      wait_core(id, STATUS_ERR, $sformatf("read %0d with an RRESP error", i));
+      for (int k = 0; k < RD_CREDITS; k++) wait_core(burst_ids[k], STATUS_OK, "read of a burst");
+    end
     limit = cycle + 2000;
     while (in_passed.size() <= i && cycle < limit) @(posedge clk);
     if (in_passed.size() <= i) begin
@@ -90,6 +116,7 @@ task automatic test_in_priority();
     end
     wait_cycles($urandom_range(40));
   end
+  busy_reads = 1'b1;
   stop_busy();
   in_watch = 1'b0;
 
