@@ -137,6 +137,20 @@ awl slice interface specification, unless the register map is named.
        written into the cache and committed in mode LLC plus hint. There is never more than one
        hint per such stash.
      - Stashes
+   * - hint queue
+     - every hint sent is the head of a model of the 32-entry queue, which takes each hint at the
+       release of its stash's ST slot and merges, drops or appends it before the head of that
+       cycle leaves. ``HINT_DROP_COUNT`` reads, and an empty queue at quiescent points
+     - Stashes
+   * - victim
+     - every allocation takes a way of the lowest victim tier among the candidates, and a quota
+       requester at its maximum one of its own lines (test plan, section "Victim tiers under
+       traffic")
+     - Victim choice
+   * - credit return
+     - a credit comes back only after its read has committed or been answered, or its write's
+       completion has been taken
+     - Credits
    * - occupancy
      - at quiescent points, the counters from the commit record equal the valid lines per owner in
        the tag rows. ``OCC`` reads are compared with the model when no request is in flight and
@@ -298,10 +312,12 @@ port values before each rising clock edge, so stimulus must change after the edg
 Not checked
 ===========
 
-- Victim choice within the candidates (tiers and RRIP order), beyond the way mask and quota rules.
-  The directed test ``victim_quota`` checks the tiers at quiescent points from the ports.
+- RRIP order within a victim tier. The tiers themselves are checked at every allocation, as the
+  test plan describes (section "Victim tiers under traffic"), and ``victim_quota`` checks the
+  order at quiescent points from the ports.
 - The interrupt output, logs, event counters and register fields other than those named above.
-- When a credit is returned, other than the limits above.
+- The cycle in which a credit is returned, beyond the rule that it comes no earlier than its
+  request's commit or completion (test plan, section "Credit returns").
 - Response order between banks.
 
 Status
