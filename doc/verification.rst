@@ -822,7 +822,9 @@ Items with no top-level check, or with a partial one:
   ``awl_data`` that the testbench reads. The top-level ports alone cannot place a hint in the
   cycle the head leaves;
 - the eligibility of a class IN operation is not visible, so ``in_priority`` allows two picks of
-  other classes after its acceptance;
+  other classes after its acceptance. It shows class IN ahead of the weighted round robin, but
+  not ahead of the urgent entries: with class IN placed below them in a copy of the RTL, the test
+  still passed;
 - victim choice within a tier (RRIP order) under traffic, because the model keeps no RRPV. The
   tier check accepts the occupancy of any of the last 8 cycles and skips the windows of table
   commits (see Victim tiers under traffic).
@@ -1009,8 +1011,11 @@ reads only at the start of its phase and none were answered in the window.
 The checker then took on the hint queue model, the victim tier check and the credit rule, and
 ``hint_queue_edge``, ``in_priority``, ``victim_tiers_traffic`` and ``trk_commit_load`` were added.
 Every line of the small configuration, the new ones included, ran by ``dv/run_tests.sh`` without
-coverage and with ``TB_CXX_OPT=-O0``: 51 passed and none failed, among them the four seeds of
+coverage and with ``TB_CXX_OPT=-O0`` (``in_priority`` again after its second half was added): 51
+passed and none failed, among them the four seeds of
 ``random_traffic``. The tier check took 3,385 and 3,256 victims in the two seeds of
 ``victim_tiers_traffic`` and skipped 29 and 38, and between 1,516 and 1,891 in each seed of
-``random_traffic``. The other full-size lines, the unit
-testbenches and the netlist test were not run after these changes.
+``random_traffic``. At full size ``trk_commit_load``, ``smoke_paths``, ``reset_first_cycle``, ``reset_mid_traffic``,
+``corner_set_all_held``, ``corner_same_set_pairs``, ``corner_fill_interleave`` and
+``victim_quota`` ran the same way and passed. ``random_traffic_full``, ``maint_bound``, the
+performance tests, the unit testbenches and the netlist test were not run after these changes.
