@@ -1012,10 +1012,10 @@ The checker then took on the hint queue model, the victim tier check and the cre
 ``hint_queue_edge``, ``in_priority``, ``victim_tiers_traffic`` and ``trk_commit_load`` were added.
 Every line of the small configuration, the new ones included, ran by ``dv/run_tests.sh`` without
 coverage and with ``TB_CXX_OPT=-O0`` (``in_priority`` again after its second half was added): 51
-passed and none failed, among them the four seeds of
-``random_traffic``. The tier check took 3,385 and 3,256 victims in the two seeds of
-``victim_tiers_traffic`` and skipped 29 and 38, and between 1,516 and 1,891 in each seed of
-``random_traffic``. At full size ``trk_commit_load``, ``smoke_paths``, ``reset_first_cycle``, ``reset_mid_traffic``,
-``corner_set_all_held``, ``corner_same_set_pairs``, ``corner_fill_interleave`` and
-``victim_quota`` ran the same way and passed. ``random_traffic_full``, ``maint_bound``, the
-performance tests, the unit testbenches and the netlist test were not run after these changes.
+passed and none failed, among them the four seeds of ``random_traffic``. The tier check took 3,385
+and 3,256 victims in the two seeds of ``victim_tiers_traffic`` and skipped 29 and 38, and between
+1,516 and 1,891 in each seed of ``random_traffic``. At full size ``trk_commit_load``,
+``smoke_paths``, ``reset_first_cycle``, ``reset_mid_traffic``, ``corner_set_all_held``,
+``corner_same_set_pairs``, ``corner_fill_interleave`` and ``victim_quota`` ran the same way and
+passed. ``random_traffic_full``, ``maint_bound``, the performance tests, the unit testbenches and
+the netlist test were not run after these changes.
