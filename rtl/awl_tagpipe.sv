@@ -58,14 +58,19 @@ module awl_tagpipe
 );
 
   localparam int SET_W = $clog2(SETS);
+  localparam int TAG_W = tag_w(SET_W);
   localparam int ENTRY_W = tag_entry_w(SET_W);
   localparam int ROW_W = tag_row_w(WAYS, SET_W);
   localparam int ROWS = SETS / TAG_BANKS;
   localparam int RAM_DEPTH = (ROWS > 1) ? ROWS : 2;
   localparam int ROW_AW = $clog2(RAM_DEPTH);
-  localparam int WBUF_DEPTH = 2;  // row writes held per bank
+  localparam int WBUF_DEPTH = 1;  // row writes held per bank
   localparam int WBUF_CNT_W = $clog2(WBUF_DEPTH + 1);
+  localparam int WBUF_SLOT_W = (WBUF_DEPTH > 1) ? $clog2(WBUF_DEPTH) : 1;
+  localparam int WBUF_SUM_W = $clog2(WBUF_DEPTH + 2);  // buffered rows plus the write in P4
   localparam int HIST = 3;  // P4 and the two commits behind it
+
+  typedef logic [WAYS-1:0][TAG_STATE_W-1:0] row_state_t;  // state bits of every way
 
   // An invalid way is stored as tag 0, owner 0 and RRPV 3, so both parity bits are 0.
   localparam logic [ENTRY_W-1:0] WAY_INVALID = ENTRY_W'(12'b0000_0000_1100);
@@ -134,15 +139,17 @@ module awl_tagpipe
   assign o_lk_set   = p1_set_r;
 
   // TAG BANKS
-  logic                                  p4_valid_r;
-  logic                                  p4_changed_r;
-  logic [TAG_BANK_W-1:0]                 p4_bank_r;
-  logic [ SET_IDX_W-1:0]                 p4_set_r;
-  logic [ TAG_BANKS-1:0]                 find_hit;
-  logic [ TAG_BANKS-1:0][     ROW_W-1:0] find_row;
-  logic [ TAG_BANKS-1:0][     ROW_W-1:0] ram_rdata;
-  logic [ TAG_BANKS-1:0][WBUF_CNT_W-1:0] wbuf_count;
-  logic [      HIST-1:0][     ROW_W-1:0] win_row_r;
+  logic                                    p4_valid_r;
+  logic                                    p4_changed_r;
+  logic [ TAG_BANK_W-1:0]                  p4_bank_r;
+  logic [  SET_IDX_W-1:0]                  p4_set_r;
+  logic [  TAG_BANKS-1:0]                  find_hit;
+  logic [  TAG_BANKS-1:0][WBUF_SLOT_W-1:0] find_slot;
+  logic [  TAG_BANKS-1:0][      ROW_W-1:0] peek_row;
+  logic [WBUF_SLOT_W-1:0]                  p2_byp_slot_r;
+  logic [  TAG_BANKS-1:0][      ROW_W-1:0] ram_rdata;
+  logic [  TAG_BANKS-1:0][ WBUF_CNT_W-1:0] wbuf_count;
+  logic [      ROW_W-1:0]                  p4_row_r;
 
   for (genvar bank = 0; bank < TAG_BANKS; bank++) begin : g_bank
     logic              ram_en;
@@ -162,15 +169,16 @@ module awl_tagpipe
         .i_rst_n    (i_rst_n),
         .i_init     (init_busy_r),
         .i_init_addr(init_row_r),
-        .i_init_row (ROW_INVALID),
         .i_rd       (i_issue_valid && (p0_bank == TAG_BANK_W'(bank))),
         .i_rd_addr  (row_of(p0_set)),
         .i_wr       (row_write),
         .i_wr_addr  (row_of(p4_set_r)),
-        .i_wr_row   (win_row_r[0]),
+        .i_wr_row   (p4_row_r),
         .i_find_addr(row_of(p1_set_r)),
         .o_find_hit (find_hit[bank]),
-        .o_find_row (find_row[bank]),
+        .o_find_slot(find_slot[bank]),
+        .i_peek_slot(p2_byp_slot_r),
+        .o_peek_row (peek_row[bank]),
         .o_busy     (o_tag_bank_busy[bank]),
         .o_count    (wbuf_count[bank]),
         .o_ram_en   (ram_en),
@@ -192,8 +200,8 @@ module awl_tagpipe
     );
 
     // A read of this bank now would push the row write in P4 into the buffer.
-    assign o_tag_bank_stall[bank] = (WBUF_CNT_W'(wbuf_count[bank]) + WBUF_CNT_W'(row_write)) >
-        WBUF_CNT_W'(WBUF_DEPTH);
+    assign o_tag_bank_stall[bank] = (WBUF_SUM_W'(wbuf_count[bank]) + WBUF_SUM_W'(row_write)) >
+        WBUF_SUM_W'(WBUF_DEPTH);
   end
 
   // P2
@@ -206,7 +214,6 @@ module awl_tagpipe
   logic                        p2_no_alloc_r;
   resv_hold_t                  p2_resv_r;
   logic                        p2_byp_hit_r;
-  logic       [     ROW_W-1:0] p2_byp_row_r;
   logic       [     ROW_W-1:0] p2_row;
 
   always_ff @(posedge i_clk) begin
@@ -226,10 +233,12 @@ module awl_tagpipe
     p2_no_alloc_r <= p1_no_alloc_r;
     p2_resv_r     <= p1_resv_r;
     p2_byp_hit_r  <= find_hit[p1_bank_r];
-    p2_byp_row_r  <= find_row[p1_bank_r];
+    p2_byp_slot_r <= find_slot[p1_bank_r];
   end
 
-  assign p2_row = p2_byp_hit_r ? p2_byp_row_r : ram_rdata[p2_bank_r];
+  // The buffered row is taken in P2 from the slot found in P1. A valid slot can meanwhile only be
+  // overwritten by a newer copy of the same row, and that commit is in the window anyway.
+  assign p2_row = p2_byp_hit_r ? peek_row[p2_bank_r] : ram_rdata[p2_bank_r];
   assign o_stash_pid = p2_op_r.pid;
 
   logic [WAYS-1:0]      key_match;
@@ -300,6 +309,11 @@ module awl_tagpipe
   // FORWARDING WINDOW, INDEX 0 IS P4
   logic       [      HIST-2:0]                              win_valid_r;
   logic       [      HIST-2:0][         SET_IDX_W-1:0]      win_set_r;
+  row_state_t [      HIST-1:0]                              win_state;
+  row_state_t [      HIST-2:0]                              win_state_r;
+  logic       [      HIST-1:0]                              win_tag_set_r;
+  logic       [      HIST-1:0][         WAY_IDX_W-1:0]      win_tag_way_r;
+  logic       [      HIST-1:0][             TAG_W-1:0]      win_tag_r;
   logic       [      HIST-1:0][              WAYS-1:0][1:0] win_tier_r;
   logic       [      HIST-1:0][              WAYS-1:0]      win_perr_tag_r;
   logic       [      HIST-1:0][              WAYS-1:0]      win_perr_state_r;
@@ -313,6 +327,13 @@ module awl_tagpipe
   logic       [      HIST-1:0]                              win_wb_take_r;
   logic       [      HIST-1:0][$clog2(WB_ENTRIES)-1:0]      win_wb_r;
   logic       [      HIST-1:0][            LINE_W-1:0]      win_wb_line_r;
+
+  // The window keeps the state bits of every way and the one tag that changed, and P4 keeps its
+  // whole row for the row write.
+  for (genvar way = 0; way < WAYS; way++) begin : g_win_state
+    assign win_state[0][way] = p4_row_r[way*ENTRY_W+:TAG_STATE_W];
+  end
+  assign win_state[HIST-1:1] = win_state_r;
 
   // Set compares for the window are made a cycle early, against the operations that will be in
   // P4 to P7 when this one reaches P3.
@@ -372,6 +393,9 @@ module awl_tagpipe
   logic    [              WAYS-1:0]      dec_perr_tag;
   logic    [              WAYS-1:0]      dec_perr_state;
   logic    [              WAYS-1:0]      dec_kill;
+  logic                                  dec_tag_set;
+  logic    [         WAY_IDX_W-1:0]      dec_tag_way;
+  logic    [             TAG_W-1:0]      dec_tag;
   logic                                  dec_alloc;
   logic    [         WAY_IDX_W-1:0]      dec_alloc_way;
   logic                                  dec_alloc_held;
@@ -448,7 +472,10 @@ module awl_tagpipe
       .i_wb_partial    (p3_wb_partial_r),
       .i_held          (p3_held_r),
       .i_win_sel       (p3_eq_r),
-      .i_win_row       (win_row_r),
+      .i_win_state     (win_state),
+      .i_win_tag_set   (win_tag_set_r),
+      .i_win_tag_way   (win_tag_way_r),
+      .i_win_tag       (win_tag_r),
       .i_win_tier      (win_tier_r),
       .i_win_perr_tag  (win_perr_tag_r),
       .i_win_perr_state(win_perr_state_r),
@@ -477,6 +504,9 @@ module awl_tagpipe
       .o_perr_tag      (dec_perr_tag),
       .o_perr_state    (dec_perr_state),
       .o_kill          (dec_kill),
+      .o_tag_set       (dec_tag_set),
+      .o_tag_way       (dec_tag_way),
+      .o_tag           (dec_tag),
       .o_alloc         (dec_alloc),
       .o_alloc_way     (dec_alloc_way),
       .o_alloc_held    (dec_alloc_held),
@@ -545,7 +575,12 @@ module awl_tagpipe
     p4_set_r         <= p3_set_r;
     p4_par_way_r     <= dec_par_way;
     win_set_r        <= {win_set_r[HIST-3:0], p3_set_r};
-    win_row_r        <= {win_row_r[HIST-2:0], dec_row};
+    // The initialization walk writes this row, so it is held invalid until the walk ends.
+    p4_row_r         <= (!i_rst_n || init_busy_r) ? ROW_INVALID : dec_row;
+    win_state_r      <= {win_state_r[HIST-3:0], win_state[0]};
+    win_tag_set_r    <= {win_tag_set_r[HIST-2:0], dec_tag_set};
+    win_tag_way_r    <= {win_tag_way_r[HIST-2:0], dec_tag_way};
+    win_tag_r        <= {win_tag_r[HIST-2:0], dec_tag};
     win_tier_r       <= {win_tier_r[HIST-2:0], dec_tier};
     win_perr_tag_r   <= {win_perr_tag_r[HIST-2:0], dec_perr_tag};
     win_perr_state_r <= {win_perr_state_r[HIST-2:0], dec_perr_state};
@@ -654,7 +689,7 @@ module awl_tagpipe
     row_matches_forward = 1'b1;
     for (int way = 0; way < WAYS; way++) begin
       if (!p4_way_changed_r[way] && !(p4_inj_done_r && o_commit.way == WAY_IDX_W'(way)) &&
-          (win_row_r[0][way*ENTRY_W+:ENTRY_W] != p4_fwd_row_r[way*ENTRY_W+:ENTRY_W])) begin
+          (p4_row_r[way*ENTRY_W+:ENTRY_W] != p4_fwd_row_r[way*ENTRY_W+:ENTRY_W])) begin
         row_matches_forward = 1'b0;
       end
     end

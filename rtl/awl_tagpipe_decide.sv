@@ -40,21 +40,24 @@ module awl_tagpipe_decide
     input logic [     WAYS-1:0] i_held,
 
     // FORWARDING WINDOW, NEWEST FIRST
-    input logic [HIST-1:0]                                  i_win_sel,
-    input logic [HIST-1:0][tag_row_w(WAYS, SET_W)-1:0]      i_win_row,
-    input logic [HIST-1:0][                  WAYS-1:0][1:0] i_win_tier,
-    input logic [HIST-1:0][                  WAYS-1:0]      i_win_perr_tag,
-    input logic [HIST-1:0][                  WAYS-1:0]      i_win_perr_state,
-    input logic [HIST-1:0][                  WAYS-1:0]      i_win_kill,
-    input logic [HIST-1:0]                                  i_win_alloc,
-    input logic [HIST-1:0][             WAY_IDX_W-1:0]      i_win_alloc_way,
-    input logic [HIST-1:0]                                  i_win_held,
-    input logic [HIST-1:0]                                  i_win_in_range,
-    input logic [HIST-1:0]                                  i_win_trk_take,
-    input logic [HIST-1:0][      $clog2(TRACKERS)-1:0]      i_win_trk,
-    input logic [HIST-1:0]                                  i_win_wb_take,
-    input logic [HIST-1:0][    $clog2(WB_ENTRIES)-1:0]      i_win_wb,
-    input logic [HIST-1:0][                LINE_W-1:0]      i_win_wb_line,
+    input logic [HIST-1:0]                                          i_win_sel,
+    input logic [HIST-1:0][              WAYS-1:0][TAG_STATE_W-1:0] i_win_state,
+    input logic [HIST-1:0]                                          i_win_tag_set,
+    input logic [HIST-1:0][         WAY_IDX_W-1:0]                  i_win_tag_way,
+    input logic [HIST-1:0][      tag_w(SET_W)-1:0]                  i_win_tag,
+    input logic [HIST-1:0][              WAYS-1:0][            1:0] i_win_tier,
+    input logic [HIST-1:0][              WAYS-1:0]                  i_win_perr_tag,
+    input logic [HIST-1:0][              WAYS-1:0]                  i_win_perr_state,
+    input logic [HIST-1:0][              WAYS-1:0]                  i_win_kill,
+    input logic [HIST-1:0]                                          i_win_alloc,
+    input logic [HIST-1:0][         WAY_IDX_W-1:0]                  i_win_alloc_way,
+    input logic [HIST-1:0]                                          i_win_held,
+    input logic [HIST-1:0]                                          i_win_in_range,
+    input logic [HIST-1:0]                                          i_win_trk_take,
+    input logic [HIST-1:0][  $clog2(TRACKERS)-1:0]                  i_win_trk,
+    input logic [HIST-1:0]                                          i_win_wb_take,
+    input logic [HIST-1:0][$clog2(WB_ENTRIES)-1:0]                  i_win_wb,
+    input logic [HIST-1:0][            LINE_W-1:0]                  i_win_wb_line,
 
     // RESOURCES, LESS WHAT P4 TAKES
     input logic                          i_trk_ok,
@@ -74,6 +77,9 @@ module awl_tagpipe_decide
     output logic    [                  WAYS-1:0]      o_perr_tag,
     output logic    [                  WAYS-1:0]      o_perr_state,
     output logic    [                  WAYS-1:0]      o_kill,
+    output logic                                      o_tag_set,
+    output logic    [             WAY_IDX_W-1:0]      o_tag_way,
+    output logic    [          tag_w(SET_W)-1:0]      o_tag,
     output logic                                      o_alloc,
     output logic    [             WAY_IDX_W-1:0]      o_alloc_way,
     output logic                                      o_alloc_held,
@@ -140,7 +146,10 @@ module awl_tagpipe_decide
       .i_trk_idx       (i_trk_idx[$clog2(TRACKERS)-1:0]),
       .i_wb_idx        (i_wb_idx[$clog2(WB_ENTRIES)-1:0]),
       .i_win_sel       (i_win_sel),
-      .i_win_row       (i_win_row),
+      .i_win_state     (i_win_state),
+      .i_win_tag_set   (i_win_tag_set),
+      .i_win_tag_way   (i_win_tag_way),
+      .i_win_tag       (i_win_tag),
       .i_win_tier      (i_win_tier),
       .i_win_perr_tag  (i_win_perr_tag),
       .i_win_perr_state(i_win_perr_state),
@@ -487,6 +496,11 @@ module awl_tagpipe_decide
   end
 
   assign o_row = row_live ? new_row : fwd_row;
+
+  // At most one tag changes: the dropped way or the victim, whose new tag is the line's.
+  assign o_tag_set = row_live && (repair || drop_target || alloc);
+  assign o_tag_way = WAY_IDX_W'(dec_way);
+  assign o_tag = (!repair && alloc) ? i_op.line[LINE_W-1:SET_W] : '0;
   assign o_row_changed = row_changed;
   assign o_way_changed = row_live ? changed : '0;
   assign o_alloc = live && alloc;

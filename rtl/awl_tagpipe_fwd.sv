@@ -7,7 +7,8 @@ module awl_tagpipe_fwd
     parameter int TRACKERS = 64,
     parameter int WB_ENTRIES = 16,
     parameter int HIST = 3,
-    localparam int ROW_W = tag_row_w(WAYS, SET_W)
+    localparam int ROW_W = tag_row_w(WAYS, SET_W),
+    localparam int TAG_W = tag_w(SET_W)
 ) (
     // OPERATION, ITS ROW AND SEARCH
     // Only the line and the way of the operation are read.
@@ -24,21 +25,24 @@ module awl_tagpipe_fwd
     input logic     [$clog2(WB_ENTRIES)-1:0]      i_wb_idx,
 
     // WINDOW, NEWEST FIRST
-    input logic [HIST-1:0]                              i_win_sel,
-    input logic [HIST-1:0][             ROW_W-1:0]      i_win_row,
-    input logic [HIST-1:0][              WAYS-1:0][1:0] i_win_tier,
-    input logic [HIST-1:0][              WAYS-1:0]      i_win_perr_tag,
-    input logic [HIST-1:0][              WAYS-1:0]      i_win_perr_state,
-    input logic [HIST-1:0][              WAYS-1:0]      i_win_kill,
-    input logic [HIST-1:0]                              i_win_alloc,
-    input logic [HIST-1:0][         WAY_IDX_W-1:0]      i_win_alloc_way,
-    input logic [HIST-1:0]                              i_win_held,
-    input logic [HIST-1:0]                              i_win_in_range,
-    input logic [HIST-1:0]                              i_win_trk_take,
-    input logic [HIST-1:0][  $clog2(TRACKERS)-1:0]      i_win_trk,
-    input logic [HIST-1:0]                              i_win_wb_take,
-    input logic [HIST-1:0][$clog2(WB_ENTRIES)-1:0]      i_win_wb,
-    input logic [HIST-1:0][            LINE_W-1:0]      i_win_wb_line,
+    input logic [HIST-1:0]                                          i_win_sel,
+    input logic [HIST-1:0][              WAYS-1:0][TAG_STATE_W-1:0] i_win_state,
+    input logic [HIST-1:0]                                          i_win_tag_set,
+    input logic [HIST-1:0][         WAY_IDX_W-1:0]                  i_win_tag_way,
+    input logic [HIST-1:0][             TAG_W-1:0]                  i_win_tag,
+    input logic [HIST-1:0][              WAYS-1:0][            1:0] i_win_tier,
+    input logic [HIST-1:0][              WAYS-1:0]                  i_win_perr_tag,
+    input logic [HIST-1:0][              WAYS-1:0]                  i_win_perr_state,
+    input logic [HIST-1:0][              WAYS-1:0]                  i_win_kill,
+    input logic [HIST-1:0]                                          i_win_alloc,
+    input logic [HIST-1:0][         WAY_IDX_W-1:0]                  i_win_alloc_way,
+    input logic [HIST-1:0]                                          i_win_held,
+    input logic [HIST-1:0]                                          i_win_in_range,
+    input logic [HIST-1:0]                                          i_win_trk_take,
+    input logic [HIST-1:0][  $clog2(TRACKERS)-1:0]                  i_win_trk,
+    input logic [HIST-1:0]                                          i_win_wb_take,
+    input logic [HIST-1:0][$clog2(WB_ENTRIES)-1:0]                  i_win_wb,
+    input logic [HIST-1:0][            LINE_W-1:0]                  i_win_wb_line,
 
     // FORWARDED STATE
     output logic [ROW_W-1:0]      o_row,
@@ -55,9 +59,35 @@ module awl_tagpipe_fwd
 
   localparam int WAY_W = (WAYS > 1) ? $clog2(WAYS) : 1;
 
+  typedef struct packed {
+    logic [TAG_W-1:0]       tag;
+    logic [TAG_STATE_W-1:0] state;
+  } way_bits_t;
+
+  way_bits_t [WAYS-1:0] row;
+
   // NEWEST ROW OF THE SAME SET
+  // The newest same-set entry gives the state of every way. Tags are the raw row with the tag
+  // change of each same-set entry laid over it, oldest first, because the commits before the
+  // window are already in the raw row.
   always_comb begin
-    o_row = i_row;
+    row = i_row;
+    for (int k = HIST - 1; k >= 0; k--) begin
+      if (i_win_sel[k]) begin
+        for (int way = 0; way < WAYS; way++) begin
+          row[way].state = i_win_state[k][way];
+          if (i_win_tag_set[k] && (i_win_tag_way[k][WAY_W-1:0] == WAY_W'(way))) begin
+            row[way].tag = i_win_tag[k];
+          end
+        end
+      end
+    end
+  end
+
+  assign o_row = row;
+
+  // KEYS AND HELD WAYS
+  always_comb begin
     o_tier = i_tier;
     o_perr_tag = i_perr_tag;
     o_perr_state = i_perr_state;
@@ -66,7 +96,6 @@ module awl_tagpipe_fwd
     o_way_in_range = i_way_in_range;
     for (int k = HIST - 1; k >= 0; k--) begin
       if (i_win_sel[k]) begin
-        o_row = i_win_row[k];
         o_tier = i_win_tier[k];
         o_perr_tag = i_win_perr_tag[k];
         o_perr_state = i_win_perr_state[k];

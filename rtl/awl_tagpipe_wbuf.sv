@@ -1,14 +1,14 @@
 // Row write buffer of one tag bank and the port of its one-port RAM.
 module awl_tagpipe_wbuf #(
-    parameter int ROW_W  = 672,
-    parameter int ADDR_W = 9,
-    parameter int DEPTH  = 2
+    parameter  int ROW_W  = 672,
+    parameter  int ADDR_W = 9,
+    parameter  int DEPTH  = 1,
+    localparam int SLOT_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
     input  logic                       i_init,
     input  logic [         ADDR_W-1:0] i_init_addr,
-    input  logic [          ROW_W-1:0] i_init_row,
     input  logic                       i_rd,
     input  logic [         ADDR_W-1:0] i_rd_addr,
     input  logic                       i_wr,
@@ -16,7 +16,9 @@ module awl_tagpipe_wbuf #(
     input  logic [          ROW_W-1:0] i_wr_row,
     input  logic [         ADDR_W-1:0] i_find_addr,
     output logic                       o_find_hit,
-    output logic [          ROW_W-1:0] o_find_row,
+    output logic [         SLOT_W-1:0] o_find_slot,
+    input  logic [         SLOT_W-1:0] i_peek_slot,
+    output logic [          ROW_W-1:0] o_peek_row,
     output logic                       o_busy,
     output logic [$clog2(DEPTH+1)-1:0] o_count,
     output logic                       o_ram_en,
@@ -25,7 +27,6 @@ module awl_tagpipe_wbuf #(
     output logic [          ROW_W-1:0] o_ram_wdata
 );
 
-  localparam int SLOT_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int COUNT_W = $clog2(DEPTH + 1);
 
   logic [ DEPTH-1:0]             valid_r;
@@ -98,11 +99,16 @@ module awl_tagpipe_wbuf #(
   end
 
   // SEARCH
+  // The row is read a cycle after the search, from the slot that it found.
   always_comb begin
-    o_find_row = '0;
+    o_find_slot = '0;
+    o_peek_row  = row_r[0];
     for (int slot = 0; slot < DEPTH; slot++) begin
       if (find_match[slot]) begin
-        o_find_row = row_r[slot];
+        o_find_slot = SLOT_W'(slot);
+      end
+      if (i_peek_slot == SLOT_W'(slot)) begin
+        o_peek_row = row_r[slot];
       end
     end
   end
@@ -123,19 +129,18 @@ module awl_tagpipe_wbuf #(
 
   always_comb begin
     if (i_init) begin
-      o_ram_addr  = i_init_addr;
-      o_ram_wdata = i_init_row;
+      o_ram_addr = i_init_addr;
     end else if (i_rd) begin
-      o_ram_addr  = i_rd_addr;
-      o_ram_wdata = i_wr_row;
+      o_ram_addr = i_rd_addr;
     end else if (i_wr) begin
-      o_ram_addr  = i_wr_addr;
-      o_ram_wdata = i_wr_row;
+      o_ram_addr = i_wr_addr;
     end else begin
-      o_ram_addr  = addr_r[drain_slot];
-      o_ram_wdata = row_r[drain_slot];
+      o_ram_addr = addr_r[drain_slot];
     end
   end
+
+  // The initialization walk writes the invalid row that the parent holds on i_wr_row.
+  assign o_ram_wdata = drain ? row_r[drain_slot] : i_wr_row;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
