@@ -501,6 +501,7 @@ module awl_tagpipe_decide
   assign o_tag_set = row_live && (repair || drop_target || alloc);
   assign o_tag_way = WAY_IDX_W'(dec_way);
   assign o_tag = (!repair && alloc) ? i_op.line[LINE_W-1:SET_W] : '0;
+
   assign o_row_changed = row_changed;
   assign o_way_changed = row_live ? changed : '0;
   assign o_alloc = live && alloc;
