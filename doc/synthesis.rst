@@ -344,7 +344,7 @@ also synthesized alone as the top (``AWL_TOP``), as ``make pnr`` does.
      - 79,177
      - 13,373
      - 12
-     - not run
+     - 53,168, after its row storage was cut (see below)
    * - ``awl_mshr``
      - 81,482
      - 9,664
@@ -371,8 +371,8 @@ Layout decision
 
 The 256-set slice is past 40,000 cells, so ``make pnr`` takes the units one at a time at the
 256-set parameters. A unit must also fit one layout on a 24 GB machine, about 60,000 cells.
-``awl_cfg``, ``awl_axi``, ``awl_stash`` and ``awl_part`` are under that size and are laid out
-whole. The other four are over it because of state held in flops:
+``awl_cfg``, ``awl_axi``, ``awl_stash``, ``awl_part`` and ``awl_tagpipe`` are under that size
+and are laid out whole. The other three are over it because of state held in flops:
 
 - ``awl_data`` keeps the 16 fill buffers and the 16-line write-back line store in flops
   (``awl_data_fill`` 67,476 cells and ``awl_data_store`` 58,013 cells at 256 sets), beside four
@@ -380,8 +380,6 @@ whole. The other four are over it because of state held in flops:
 - ``awl_ingress`` keeps the line data of the WB and ST classes in flops, 25,607 cells for each
   class buffer.
 - ``awl_mshr`` keeps 64 trackers with their reader lists in flops.
-- ``awl_tagpipe`` holds whole 16-way tag rows in flops at every stage, in the forwarding window
-  and in the four row write buffers (about 10,000 cells each).
 
 The line buffers of ``awl_data`` and ``awl_ingress`` are wide, written a line at a time and read
 a beat at a time, so they are moving into RAM. A unit still past 60,000 cells after that is laid
@@ -409,11 +407,40 @@ the two units that are not changing now:
    * - ``awl_mshr_wb``
      - 6,396
 
-Every sub-module of ``awl_tagpipe`` fits one layout, the largest being ``awl_tagpipe_decide``.
-None of them has been laid out yet. Note that laying out the sub-modules leaves the stage
-registers of ``awl_tagpipe`` itself (17,467 cells) without a layout of their own.
+The ``awl_tagpipe`` rows are from before its row storage was cut. It then held whole 16-way tag
+rows in flops at every stage, three in the forwarding window and two in each of the four row
+write buffers, and was 79,615 cells with 13,379 flops alone. Each buffer now holds one row, and
+the window keeps the state bits and the one changed tag of each entry, with a whole row only in
+P4 for the row write. The tag pipeline note gives the reasons. Synthesized alone at 256 sets
+(``make pnr-synth-<module>``):
 
-``awl_mshr`` cannot be laid out that way today. Synthesized alone at 256 sets (``make
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Flops
+     - Macros
+   * - ``awl_tagpipe``
+     - 53,168
+     - 8,780
+     - 12
+   * - ``awl_tagpipe_decide``
+     - 12,028
+     - 0
+     - 0
+   * - ``awl_tagpipe_wbuf``
+     - 4,256
+     - 727
+     - 0
+
+``awl_tagpipe`` is under the 60,000 cells of one layout and is laid out whole. Its layout has
+not been run. ``awl_tagpipe_decide`` has no clock port, so ``make
+pnr-synth-awl_tagpipe_decide`` stops when the flow reads the SDC, after the cell count has been
+written, and the module cannot be laid out alone. ``awl_tagpipe_keys`` has no clock port either
+and was not run.
+
+``awl_mshr`` cannot be laid out by its sub-modules today. Synthesized alone at 256 sets (``make
 pnr-synth-awl_mshr_trk``), ``awl_mshr_trk`` is 72,190 cells with 8,705 flops, and its only
 sub-modules are three small ``awl_mshr_pick`` arbiters. Its state is 64 tracker records, each
 written and read through a tracker index and partly compared on every lookup. The reader lists
@@ -528,8 +555,8 @@ Not run
 =======
 
 - Timing of the 256-set slice as a whole.
-- Layout of ``awl_data``, ``awl_ingress``, ``awl_mshr`` and ``awl_tagpipe``, which are past
-  60,000 cells, and of any sub-module.
+- Layout of ``awl_data``, ``awl_ingress`` and ``awl_mshr``, which are past 60,000 cells, of
+  ``awl_tagpipe``, which is under it since its row storage was cut, and of any sub-module.
 - Clock tree, hold repair and routing of the full-size slice. Its hold figure is before clock
   tree synthesis.
 - ``smoke_paths`` on the netlist, and so ``make netlist-check`` to its end.

@@ -65,7 +65,7 @@ row of a set, ``tag_row_w(WAYS, SET_W)`` bits. The package functions ``tag_entry
 ``tag_row_w`` give the widths of a way and of a row, and a way holds ``TAG_STATE_W`` (11) state
 bits after its tag. In one cycle a bank is read, or written, or idle.
 
-Row writes come from P4 and go through the bank's row write buffer, which holds two rows:
+Row writes come from P4 and go through the bank's row write buffer, which holds one row:
 
 - A row write to a bank that is not read in that cycle goes straight to the RAM, and a buffered
   copy of the same row is dropped because it is older.
@@ -80,9 +80,15 @@ the read cycle that had not reached the RAM before it. Rows committed after the 
 the forwarding window. The pipeline protocol model found that a row read must merge the buffer in
 this way, and that the window must then reach back to the cycle after the read.
 
+P1 registers only the hit and the slot of the buffer search, and P2 reads the row from that slot.
+In between, a valid slot can only be overwritten by a newer copy of the same row, and the commit
+that wrote it is in the window of the operation anyway.
+
 ``o_tag_bank_busy[b]`` is set while the buffer of bank ``b`` holds a row. ``o_tag_bank_stall[b]``
-is set when the buffered rows plus a row write from P4 to that bank exceed two, that is when a read
-of the bank in this cycle would leave no room. Both are decodes of registers, so ``awl_ingress``
+is set when the buffer holds a row and P4 writes a row to that bank, that is when a read of the
+bank in this cycle would leave no room. The buffer once held two rows. One is enough for a lookup
+per cycle, because issue moves to another bank while one is stalled (see Results), and each row
+of buffer costs about 720 flops at 256 sets. Both are decodes of registers, so ``awl_ingress``
 can use them in the cycle of issue.
 
 Initialization
@@ -91,23 +97,30 @@ Initialization
 After reset every bank writes an invalid row at every address, one address per cycle, all four
 banks in parallel. ``o_init_done`` rises after ``SETS / 4`` cycles. An invalid way is stored as
 tag 0, valid 0, dirty 0, owner 0, RRPV 3, so both of its parity bits are 0. Every way that is
-dropped later (invalidate, fill error, parity repair) is written the same way.
+dropped later (invalidate, fill error, parity repair) is written the same way. The walk writes
+the P4 row register, which holds the invalid row from reset until the walk ends, so the buffers
+need no write data of their own for it.
 
 Forwarding
 ==========
 
-The window holds the operation in P4 and the two that committed before it (P5 and P6), each with
-its full new row, its per-way tier codes and parity flags, the ways whose tag it changed, the way
-it allocated and whether a tracker now holds that way, whether its own line lies in the
-maintenance range, the tracker and write-back entry it took, and the line of that entry. P2
-compares its set with the operations that will be in P4 to P6 one cycle later, so P3 only selects.
+The window holds the operation in P4 and the two that committed before it (P5 and P6). An entry
+keeps the state bits of every way of its new row (``TAG_STATE_W`` each), the one tag that it
+changed with its way, its per-way tier codes and parity flags, the ways whose tag it changed, the
+way it allocated and whether a tracker now holds that way, whether its own line lies in the
+maintenance range, the tracker and write-back entry it took, and the line of that entry. Only P4
+keeps its whole row, for the row write. P2 compares its set with the operations that will be in
+P4 to P6 one cycle later, so P3 only selects.
 
-P3 takes the row of the newest window entry of the same set. Every entry is usable, also that of
-an operation that was returned, because such an entry carries the row it forwarded. The tag match
-from P2 is cleared for every way whose tag a same-set entry replaced or dropped. The operations in
-the window never touch the line of the operation in P3, because of the same-line issue rule, so no
-new match can appear. Held ways are the search result plus the ways allocated with a tracker by
-same-set window entries.
+An operation changes at most one tag: the victim it allocates, or the way it drops. P3 takes the
+state bits of every way from the newest window entry of the same set, and the tags from the raw
+row with the tag change of each same-set entry laid over it, oldest first. This is the newest row,
+because every commit before the window is already in the raw row. Every entry is usable, also
+that of an operation that was returned, because such an entry carries the state it forwarded and
+no tag change. The tag match from P2 is cleared for every way whose tag a same-set entry replaced
+or dropped. The operations in the window never touch the line of the operation in P3, because of
+the same-line issue rule, so no new match can appear. Held ways are the search result plus the
+ways allocated with a tracker by same-set window entries.
 
 For a maintenance operation the range compare of the way comes from P2, unless a same-set window
 entry allocated that way, in which case the allocating operation's own range bit is used.
@@ -262,9 +275,11 @@ data bank issue rule of ``awl_ingress`` is therefore not applied.
 Results
 -------
 
-We ran ``dv/unit/tagpipe/run.sh`` with seed 1 on the RTL with one reservation per waiter. All 78
-tests passed: 24 in each of ``small``, ``wide`` and ``formal_size``, and 6 in ``full``. The lookup
-rates and counts below did not change with that rule.
+We ran ``dv/unit/tagpipe/run.sh`` with seed 1 on the RTL with one-row write buffers and compact
+window entries. All 78 tests passed: 24 in each of ``small``, ``wide`` and ``formal_size``, and 6
+in ``full``. With two-row buffers the counts were the same except that no bank ever stalled. With
+one row, a bank stalls in 373 cycles of the random stream, and issue takes another bank in each
+of them.
 
 .. list-table::
    :header-rows: 1
@@ -276,7 +291,7 @@ rates and counts below did not change with that rule.
    * - random sets
      - 1.000
      - 1,852
-     - 0
+     - 373
    * - sequential sets
      - 1.000
      - 368
@@ -293,15 +308,61 @@ replaced ways, no aging, no reservation rule, no bank stall, a pick that prefers
 a tie. On the final RTL, dropping the write-back line check of the window, and shortening the
 window check to P4 and P5, each made it fail too.
 
+Size
+====
+
+The unit is laid out whole at 256 sets. Each figure below is the flow's synthesis of the module
+alone at ``AWL_SETS=256`` (``make pnr-synth-<module>``), with the widths of ``syn/config.mk``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Flops
+     - Macros
+   * - ``awl_tagpipe``, with two-row buffers and whole rows in the window
+     - 79,615
+     - 13,379
+     - 12
+   * - ``awl_tagpipe``
+     - 53,168
+     - 8,780
+     - 12
+   * - ``awl_tagpipe_decide``
+     - 12,028
+     - 0
+     - 0
+   * - ``awl_tagpipe_wbuf``
+     - 4,256
+     - 727
+     - 0
+
+``awl_tagpipe_decide`` is all logic and has no clock port, so its synthesis ends when the flow
+reads the SDC, after the cell count has been written. It cannot be laid out alone, which the unit
+layout does not need.
+
+The 4,599 flops that went are the second slot of each write buffer with its address and valid
+bit (4 x 727), the whole rows of the window entries in P5 and P6 less the state bits and changed
+tag that every entry keeps now (971), and the register that carried a buffered row from P1 to P2
+(720). Of the flops left, 2,880 are the output registers of the four tag RAM wrappers.
+
+The row that a buffer holds stays whole, because the tag macros have no write mask and a buffered
+row is written to the RAM in one cycle without a read. We kept the stage registers in
+``awl_tagpipe`` itself rather than moving them into a sub-module, because the unit is under the
+60,000 cells of one layout.
+
 Known limits
 ============
 
 - The RTL was written before the pipeline protocol model had reported. Its findings were checked
   against the RTL afterwards and are met, but the model leaves out parity repair, maintenance,
   partitions and bank slots.
-- P3 has not been synthesized or timed. Yosys reads the unit at full size and finds no latch,
-  loop or undriven net. The pick is a balanced tree, the keys are computed in P2
-  and the window set compares are made in P2, but the forwarding select, the candidate mask, the
-  pick, the reservation and the row rebuild are in one stage.
-- The window holds three full rows (2,016 bits at full size), and each row write buffer two rows,
-  so the unit holds about 10,000 bits of flops at full size.
+- The forwarding select, the candidate mask, the pick, the reservation and the row rebuild are in
+  one stage. The full-size ``make synth`` timed P3 before the row storage was cut, with 267 ps of
+  slack on its worst path (``p3_eq_r`` to the window row). The select now lays the tag changes
+  over the raw row way by way, and ``make synth`` has not been run on it.
+- Each tag RAM wrapper registers its whole row on the way out (720 flops per bank at 256 sets),
+  although only one bank is read per cycle. A wrapper option that leaves the output register to
+  the parent would let one register after the bank select serve all four banks and save about
+  2,160 flops. The wrapper is shared with the other units and has not been changed.
