@@ -185,6 +185,16 @@ moved the line of ``M25`` by one (184 to 185), and that row was not run at its n
 changed ``awl_tagpipe.sv``, so the recorded proof of ``M05`` no longer matches the file and the
 next ``make mutants`` proves it again.
 
+The cut of the row storage of ``awl_tagpipe`` moved the lines of ``M01``, ``M02``, ``M03``,
+``M05`` and ``M06``, and no row lost its line. ``M03`` now sits in the RAM address select of
+``awl_tagpipe_wbuf``, because the walk takes its write data from the parent. We ran ``M01`` to
+``M04`` and ``M06`` with ``--jobs 1`` after passing baselines of ``unit/tagpipe/formal_size`` and
+``unit/tagpipe/wide``, and each was killed by the test it names. ``M05`` was run with
+``--skip-baseline``. Its copy passed all 78 tests of the four configurations of
+``unit/tagpipe``, and the eqy proof that would make it ``equivalent`` again on the changed
+``awl_tagpipe.sv`` had proved 342 of 2,584 partitions, with no difference found, when this was
+written. The row keeps its last proof until a run finishes.
+
 Running
 =======
 

@@ -347,6 +347,13 @@ bit (4 x 727), the whole rows of the window entries in P5 and P6 less the state 
 tag that every entry keeps now (971), and the register that carried a buffered row from P1 to P2
 (720). Of the flops left, 2,880 are the output registers of the four tag RAM wrappers.
 
+The cut costs no target. On the cut RTL the performance tests at full size (``dv/run_tests.sh
+perf_read_hits perf_stream_miss perf_isolation``) gave 0.500 lines per cycle of read hits, 0.444
+lines per cycle of streaming misses and 1.0000 of the solo hit rate, the same as before, and the
+top-level tests ``smoke_paths``, ``random_traffic``, ``corner_set_all_held``,
+``corner_same_set_pairs``, ``corner_mask_shrink``, ``cex_window``, ``cex_window_depth`` and
+``review_part_full_wb_full`` passed.
+
 The row that a buffer holds stays whole, because the tag macros have no write mask and a buffered
 row is written to the RAM in one cycle without a read. We kept the stage registers in
 ``awl_tagpipe`` itself rather than moving them into a sub-module, because the unit is under the
