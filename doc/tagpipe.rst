@@ -311,7 +311,8 @@ window check to P4 and P5, each made it fail too.
 Size
 ====
 
-The unit is laid out whole at 256 sets. Each figure below is the flow's synthesis of the module
+``make pnr`` lays the unit out whole at 256 sets, because it is under the 60,000 cells of one
+layout. That layout has not been run. Each figure below is the flow's synthesis of the module
 alone at ``AWL_SETS=256`` (``make pnr-synth-<module>``), with the widths of ``syn/config.mk``.
 
 .. list-table::
@@ -349,7 +350,7 @@ tag that every entry keeps now (971), and the register that carried a buffered r
 
 The cut costs no target. On the cut RTL the performance tests at full size (``dv/run_tests.sh
 perf_read_hits perf_stream_miss perf_isolation``) gave 0.500 lines per cycle of read hits, 0.444
-lines per cycle of streaming misses and 1.0000 of the solo hit rate, the same as before, and the
+lines per cycle of streaming misses and 1.0000 of partition B's solo hit rate, as before, and the
 top-level tests ``smoke_paths``, ``random_traffic``, ``corner_set_all_held``,
 ``corner_same_set_pairs``, ``corner_mask_shrink``, ``cex_window``, ``cex_window_depth`` and
 ``review_part_full_wb_full`` passed.
