@@ -306,7 +306,9 @@ Each of the following faults, put one at a time into a copy of an earlier revisi
 buffered row, no held ways from the window, no P4 take in the tracker pick, no match clear for
 replaced ways, no aging, no reservation rule, no bank stall, a pick that prefers the higher way on
 a tie. On the final RTL, dropping the write-back line check of the window, and shortening the
-window check to P4 and P5, each made it fail too.
+window check to P4 and P5, each made it fail too. On the RTL with compact window entries, taking
+no tag change from the window, and taking the state of the oldest same-set entry instead of the
+newest, each made 22 of the 24 ``small`` tests fail.
 
 Size
 ====
