@@ -3,10 +3,10 @@ Formal proofs
 =============
 
 We prove the three properties of the requirements with SymbiYosys at ``SETS = 4``, ``WAYS = 4``
-and ``TRACKERS = 4``. One tracker per line and the accounting of write-back entries are proved
-for every reachable state by k-induction, each on a harness of the two units that the property
-depends on. The eviction half of "no write-back lost" and the response bound are bounded model
-checks, the first on the tag pipeline harness and the second on the whole slice.
+and ``TRACKERS = 4``. One tracker per line, the accounting of write-back entries and the eviction
+half of "no write-back lost" are proved for every reachable state by k-induction, each on a
+harness of the units that the property depends on. The response bound is a bounded model check on
+the whole slice.
 
 ``make formal`` runs every task of ``formal/awl.sby``, ``FORMAL_JOBS`` processes at a time (one
 per core by default), with work directories under ``build/formal/``. Yosys reads the RTL through
@@ -29,6 +29,11 @@ Harnesses
      - ``awl_tagpipe``, ``awl_mshr_trk``
      - the issue port under the issue rules, the partition, data bank and configuration inputs
        (free), the write-back entries (free), fill and close events under the tracker rules
+   * - ``formal/awl_formal_evict.sv``
+     - ``awl_tagpipe``
+     - the issue port under the issue rules, search results and held ways under the search rules
+       from a record of open trackers, invalidates of failed fills for trackers of that record,
+       the partition, data bank, configuration and write-back inputs (free)
    * - ``formal/awl_formal_wb.sv``
      - ``awl_mshr_wb``, ``awl_axi``
      - the commit record under the tag pipeline's write-back rules, line store readiness and
@@ -90,6 +95,10 @@ Properties
    * - ``progress``
      - ``a_wb_within_bound``
      - a write-back entry gets its B within ``WB_BOUND`` cycles of the commit that allocated it
+   * - ``progress_meet``
+     - ``a_rsp_within_bound``
+     - the first of two reads that meet in one set is answered within ``RSP_BOUND`` cycles of its
+       acceptance
 
 Together the ``evict`` and ``wb`` assertions say that no write-back is lost or duplicated. A dirty
 line leaves the cache only into a write-back entry of its own line, every AW is owed by such an
@@ -140,6 +149,71 @@ the units:
 - ``a_wb_b_ok``: a B in the ``awl_axi`` output register belongs to an issued entry that has had
   its B on the AXI port
 
+Eviction
+========
+
+The ``evict`` assertions compare each commit with the checker's shadow of the tag array, so the
+induction has to know that the tag pipeline's own copy of every row agrees with the shadow. The
+invariants therefore say where each row lives, and they name registers inside ``awl_tagpipe`` by
+hierarchical names in the harness: the contents of the tag RAM wrappers, the row write buffers,
+the forwarding window and the stage registers. A renamed register breaks the harness, and the
+proof has to be redone when the pipeline changes. The shadow in the checker stays the reference
+that the properties compare against.
+
+A row agrees with the shadow when each way has the shadow's valid bit and, if valid, its dirty
+bit and line. Parity, owner and RRPV bits are left free, so any victim choice and any parity
+repair is covered.
+
+- ``a_evict_stored_kept``, ``a_evict_wbuf_once``, ``a_evict_init_quiet``: for every set the row
+  in the bank's row write buffer, or in the tag RAM where the buffer does not hold it, agrees with
+  the shadow. A buffer never holds a row twice. During the initialization walk nothing is in
+  flight, the shadow is empty and only rows that the walk has not reached are exempt
+- ``a_evict_p1_kept``, ``a_evict_p2_kept``: the row that an operation in P1 will get (the buffer
+  hit or the RAM read data) agrees with the shadow, and the row in P2 agrees with the shadow as it
+  was before the commit in P5. The harness keeps the old state of the cell of that commit
+- ``a_evict_p3_kept``, ``a_evict_p4_kept``, ``a_evict_p4_same_kept``: the row forwarded in P3 and
+  the new row in P4 agree with the shadow after the commit in P4, and a row that P4 does not write
+  agrees with the shadow before it
+- ``a_evict_p5_kept``, ``a_evict_p6_kept``: the rows of P5 and P6 agree with the shadow where they
+  are the newest of their set
+- ``a_evict_p3_match_kept``, ``a_evict_p4_kill_kept``: P4 kills every way whose line it drops or
+  replaces, so a tag match in P3 that no window entry killed is a match on the forwarded row
+- ``a_evict_history_kept``, ``a_evict_history_distinct``, ``a_evict_eq_kept``: the harness's
+  record of the last six issues agrees with the stage registers of P1 to P5 and the commit, each
+  operation in it is legal, the issue rule holds between every two of them, and the set compares
+  of P3 name exactly the window entries of its set
+- ``a_evict_trk_way_kept``, ``a_evict_trk_err_kept``: the way of an open tracker holds its line,
+  clean, or has been dropped, and a tracker whose fill failed is open and has a way
+- ``a_evict_trk_p2_seen``, ``a_evict_trk_p3_seen``: the searches of the operations in P2 and P3
+  found every open tracker of their line and every way held in their set, except a way allocated
+  by the commit in P5, which the window shows
+- ``a_evict_window_p4_kept``, ``a_evict_in_kept``, ``a_evict_alloc_free``: the window entry of P4
+  matches its commit, every invalidate of a failed fill in P1 to P4 names a tracker that waits for
+  it with its line and way, and an allocation takes a free tracker
+
+The tracker invariants carry the one case that is not local to the row: the invalidate of a failed
+fill drops a way without a write-back. That way is clean because no write hits it and no
+allocation takes it while its tracker is open.
+
+The harness stands in for ``awl_mshr_trk`` with a record of open trackers (line, set, way and
+whether the tracker has a way), written by the commits that allocate them. A tracker may close in
+any cycle, and one with a way may fail its fill, after which it stays open until the live commit
+of its invalidate. Search results and held ways are free inputs that must include, one cycle after
+the search, every open tracker of the line and every way that an open tracker holds in the set.
+Extra hits and held ways are allowed because they only return or narrow a decision. The proof
+therefore does not depend on the inside of ``awl_mshr_trk``.
+
+The invariants are split into eleven groups. Each of the tasks ``evict_history``,
+``evict_stored``, ``evict_p1``, ``evict_p2``, ``evict_p3``, ``evict_p4``, ``evict_p56``,
+``evict_match``, ``evict_kill``, ``evict_trk_way`` and ``evict_trk_seen`` proves one group by
+k-induction, and ``evict`` proves the three properties. Every one of these tasks assumes that all
+groups held in every earlier cycle. This is sound because together the tasks prove each group in
+each cycle from the groups in the cycles before it, so by induction over time every group holds in
+every reachable state. With an earlier and slightly weaker set of these invariants, one task with every group
+asserted had not finished after 15 minutes with yices or 10 minutes with bitwuzla at an induction
+length of 2, and yices had not finished a single group after 5 minutes where bitwuzla took 33
+seconds. The eviction tasks therefore use bitwuzla.
+
 Assumptions
 ===========
 
@@ -178,6 +252,20 @@ top-level tests check it.
        command taken or a fill error
      - ``awl_mshr_trk`` ``p_fill_expected``, ``p_close_expected``, in the receiving unit, because
        the tracker states are not visible in ``awl_axi`` and ``awl_data``
+   * - ``evict``
+     - the issue rules of ``trk`` (issue after the initialization walk, to an open bank, one
+       non-maintenance operation per line in P1 to P4, legal opcodes and ways)
+     - as for ``trk``
+   * - ``evict``
+     - a search hits every open tracker of its line and reports every way that an open tracker
+       holds in its set, one cycle later
+     - ``awl_tagpipe`` ``p_search_finds_line``, ``p_search_finds_ways``, from the unit's own
+       record of the allocations and of ``i_trk_free``
+   * - ``evict``
+     - an ``OP_FILL_ERR`` operation names a tracker that failed its fill with a way, with that
+       tracker's line and way, and the tracker stays open until the live commit of it
+     - ``awl_mshr_trk`` ``p_invalidate_expected`` and ``p_invalidate_matches``: the tracker waits
+       at the commit, and the commit carries its line and way
    * - ``wb``
      - an allocation takes a free entry, never a second entry for a line, and a forward reads a
        busy full-line entry of its line whose count is not at its maximum
@@ -199,9 +287,16 @@ top-level tests check it.
    * - slice
      - the watched request's source and tag not reused on its answer channel until it is answered
      - the interface specification
+   * - ``progress_meet``
+     - no read tag reused until the cycle after its answer
+     - none, because a requester that reuses a tag in flight cannot tell its answers apart
+   * - ``progress_meet``
+     - only reads, at most two, the first in the first cycle with a read credit and the second by
+       cycle 12, both to set 0 of slice 0
+     - none, a limit of the check (see "Meeting reads")
 
-The eviction tasks add that an issued line lies in the low ``LINE_SPAN = 4`` bits, so that 16
-lines meet on the 4 sets within the depth, and that source, tag and core are zero.
+The ``evict_reach`` task adds that an issued line lies in the low ``LINE_SPAN = 4`` bits, so
+that 16 lines meet on the 4 sets within its depth. The proof tasks take every line.
 
 Progress environment
 ====================
@@ -225,8 +320,39 @@ model. The harness also asserts the slice rules that the environment relies on: 
 request is accepted at once, and an AR or AW never uses an ID whose burst is still open.
 
 With these limits the watched request is alone in the slice and the cache is still empty when it
-arrives. The task checks every opcode and line of such a request, and nothing about requests that
-meet.
+arrives. The task checks every opcode and line of such a request.
+
+Meeting reads
+-------------
+
+The ``progress_meet`` task keeps that environment and lets a second read meet the first:
+
+- at most ``REQUESTS = 2`` core reads in the trace and ``MAX_OUT = 2`` outstanding, both accepted
+  by cycle ``ACCEPT_BY = 12``
+- the first read is presented in the first cycle in which the slice holds a read credit (cycle 4),
+  and the second in any later cycle up to ``ACCEPT_BY``, or never
+- both lines lie in set 0 of slice 0 and differ at most in line address bits 2 and 7, which fold
+  into one bit of the slice hash, so the reads go to one line or to two lines of one set
+- a tag is not reused until the cycle after its answer
+- only the first read is watched
+
+Within these limits the second read can merge into the first read's tracker, be returned with
+``RET_REPLAY`` when that tracker seals and replay, hit after the first read's fill, or miss on a
+second way of the set. It competes with the first read for issue, the memory's R channel (bursts
+of different IDs in any order), the fill path and the response port. Only the merge is shown by a
+reach task. The bound holds for the first read whatever the second does. Set 0 stands for every
+set, because the four tag banks and the four data banks are copies of one another.
+
+``progress_meet_merge`` shows a whole merge within the same depth. It lets either read be watched
+and fails when a watched read that merged into the tracker of the other read is answered. Its
+bounds are raised to 64 cycles, so only the reach assertion can fail.
+
+Writes were left out after a first run that allowed every opcode but the reserved one. In a trace
+that it found, a partial write accepted in cycle 4 was followed by a read of the same line in cycle
+5. The read committed first (cycle 11), because requests of different classes are not ordered
+before they commit, and missed. The write was returned with ``RET_LINE_BUSY`` in cycle 16, slept
+until the read's tracker closed in cycle 25 and issued again in cycle 27. That run found the first
+request still unanswered 26 cycles after its acceptance at frame 32, where it was stopped.
 
 Results
 =======
@@ -270,19 +396,26 @@ Results
      - a B received, 11, an entry freed after its B and taken again, 13
      - 14 min 1 s
    * - ``evict``
-     - ``abc bmc3``
-     - 10
+     - ``smtbmc bitwuzla``, k-induction
+     - 2
      - none
-     - no counterexample, bounded
+     - proved
      - ``evict_reach``
-     - 13 min 30 s
+     - 1 min 27 s, alone
+   * - ``evict_history`` to ``evict_trk_seen`` (11 tasks)
+     - ``smtbmc bitwuzla``, k-induction
+     - 2
+     - none
+     - proved
+     - ``evict_reach``
+     - 44 s to 4 min 39 s, alone
    * - ``evict_reach``
      - ``abc bmc3``
      - 10
      - none
      - fails as expected
      - a dirty line evicted into a write-back entry, 7
-     - 13 min 33 s
+     - 14 min 18 s
    * - ``progress``
      - ``abc bmc3``
      - 30
@@ -297,6 +430,20 @@ Results
      - fails as expected
      - the watched read answered from its fill, 26
      - 16 min 46 s
+   * - ``progress_meet``
+     - ``abc bmc3``
+     - 31
+     - ``RSP_BOUND = 24``
+     - no counterexample, bounded
+     - ``progress_meet_merge``
+     - 8 min 46 s
+   * - ``progress_meet_merge``
+     - ``abc bmc3``
+     - 31
+     - none
+     - fails as expected
+     - a read merged into the other read's tracker answered, 28
+     - 8 min 46 s
 
 The wall times are those of one ``make formal FORMAL_JOBS=2`` on the shared 8-core machine while
 other jobs kept its load average near 30, and they include the wait for a free process slot. The
@@ -304,12 +451,74 @@ whole run took 17 min 2 s. Run alone with ``time`` on the same machine, ``trk`` 
 CPU time, ``wb`` 20 s and ``progress`` 4 min 7 s, model builds included. The target has not been
 timed on an idle machine, where these figures suggest about five minutes with one task per core.
 
+The ``progress_meet`` rows are from a later run of ``make formal FORMAL_TASKS="progress_meet
+progress_meet_merge" FORMAL_JOBS=2`` at a load average between 25 and 30, which took 8 min 48 s,
+with 5 min 39 s and 6 min 5 s of CPU time. An earlier run of ``make formal
+FORMAL_TASKS="progress progress_reach progress_meet progress_meet_merge" FORMAL_JOBS=3``, with
+``RSP_BOUND = 26`` at depth 33 for both meeting tasks and a load average between 30 and 40, passed
+in 28 min 41 s, and there its tasks used 10 min 26 s, 12 min 48 s, 11 min 7 s and 13 min 17 s of
+CPU time in that order. Each meeting task costs about as much as ``progress``, so the whole
+target with its ten tasks can be expected to take longer than five minutes on 8 cores.
+
+The eviction tasks were added later and timed separately. ``make formal FORMAL_TASKS="trk
+trk_cover evict evict_history evict_stored evict_p1 evict_p2 evict_p3 evict_p4 evict_p56
+evict_match evict_kill evict_trk_way evict_trk_seen evict_reach" FORMAL_JOBS=3`` passed in 14 min
+21 s with 502 s of CPU time in all, at a load average near 35 (the ``evict_reach`` wall time above
+is from this run). The proof tasks were then run one at a time with ``time`` at a load average
+near 30:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - CPU time
+     - Wall time
+   * - ``evict``
+     - 16 s
+     - 1 min 27 s
+   * - ``evict_history``
+     - 12 s
+     - 1 min 0 s
+   * - ``evict_stored``
+     - 15 s
+     - 1 min 7 s
+   * - ``evict_p1``
+     - 11 s
+     - 44 s
+   * - ``evict_p2``
+     - 13 s
+     - 50 s
+   * - ``evict_p3``
+     - 32 s
+     - 2 min 23 s
+   * - ``evict_p4``
+     - 18 s
+     - 1 min 18 s
+   * - ``evict_p56``
+     - 15 s
+     - 1 min 2 s
+   * - ``evict_match``
+     - 60 s
+     - 4 min 39 s
+
+``evict_kill``, ``evict_trk_way``, ``evict_trk_seen`` and ``evict_reach`` were not timed alone.
+
+In the two CI runs of this release, ``make formal`` ran all 21 tasks with ``FORMAL_JOBS=8`` on
+the 8-core machine and passed in 192 seconds (20.2 CPU minutes, load average near 6) and in 248
+seconds (22.7 CPU minutes, machine otherwise idle), so the target meets its ten minutes on 8
+cores. On 2 cores it would take at least ten
+minutes.
+
 An induction length of ``k`` means that the assertions holding in ``k`` consecutive states imply
 them in the next. A bounded task with depth ``D`` checks ``D`` cycles,
 the reset cycle first. Counting the first cycle out of reset as cycle 0, a request accepted in
 cycle ``c`` is checked for its whole bound ``B`` when ``c + B + 3 <= D``, which with ``D = 30``
 and ``B = 22`` is every watched request (``WATCH_BY = 5``). A write-back entry allocated in cycle
-``c`` is checked for ``WB_BOUND = 16`` when ``c <= 11``.
+``c`` is checked for ``WB_BOUND = 16`` when ``c <= 11``. In ``progress_meet`` the watched read is
+accepted in cycle 4, so ``D = 31`` covers ``B = 24``. No write-back entry is taken there, because
+the cache starts empty and only reads arrive. The same task with ``RSP_BOUND = 22`` and depth 29
+fails at frame 28, with the first read still unanswered 22 cycles after its acceptance, so the
+second read can delay the first past the bound of a lone read. ``RSP_BOUND = 23`` was not tried.
 
 The bounded tasks keep counterexamples as AIGER witness files (``engine_0/trace.aiw``), because
 replaying them through ``yosys-smtbmc`` does not match the memories of the bit-level model. A
@@ -324,6 +533,14 @@ induction step, because the base case of length 5 or 4 is too short to reach the
 - a write-back entry goes from ``ENTRY_DATA_READY`` to ``ENTRY_DRAINING`` on its AW, skipping
   the wait for B: ``wb`` fails on ``a_wb_entry_ok``
 
+Two faults in ``awl_tagpipe_decide`` were tried against the eviction tasks in the same way, and
+both are caught by the induction step of length 2:
+
+- a dirty victim no longer reads its line into the write-back entry (``bank_rd_wb`` set by
+  maintenance only): ``evict`` fails on ``a_wb_evict_written``
+- the victim may be a way held by a tracker (``cand = base``): ``evict_trk_way`` fails on
+  ``a_evict_trk_way_kept``
+
 A third fault, which raised the release of write-back entry 1 in ``ENTRY_ISSUED`` without its B,
 left ``wb`` passing. It changes only ``o_release`` and ``o_evt_free``, which no write-back
 property reads, and it would let a waiting read miss send its AR before the B. That ordering is
@@ -335,8 +552,15 @@ Wider bounded checks did not finish in the time allowed per task, on the loaded 
 - the slice with two requests outstanding, ``RSP_BOUND = 24`` and ``WATCH_BY = 4`` (depth 30
   needed) reached frame 26 after 188 seconds of ``bmc3``, each frame taking about 1.7 times the
   one before, and was stopped
-- the eviction check without the line span limit reached frame 9 after 40 seconds, and with it
-  frame 9 after 28 seconds. Frame 10 had not finished two minutes later in either run
+- the meeting environment with any opcode but the reserved one, the second request accepted by
+  cycle 10 and either request watched: ``bmc3 -a`` on one assertion per age from 18 to 47 found
+  each age ``k`` first at frame ``k + 6`` up to ``k = 26`` at frame 32, so no bound up to 26
+  holds there. Frame 32 ended after 20 minutes, each frame taking about 1.4 times the one before.
+  Watching only the first request (second request by cycle 12) gave the same ages at the same
+  frames, up to frame 32 after 19 minutes
+- on that model, neither replacing undefined values and initial states by zero nor reducing the
+  model with ``scorr`` and ``dc2`` of ``yosys-abc`` (9,727 flops left of 11,817) changed the
+  growth of the frame times, and ``pdr`` on the reduced model reached frame 7 in 4.5 minutes
 
 Simulation
 ==========
@@ -353,20 +577,29 @@ After adding ``p_issue_op_legal`` to ``awl_tagpipe`` and ``p_invalidate_matches`
 ``awl_mshr_trk`` we ran ``smoke_paths`` (seed 1), ``random_traffic`` (seeds 1 to 4),
 ``reset_mid_traffic`` (seeds 1 and 2), ``corner_wb_read_race`` and ``axi_errors`` (seed 1) in the
 small configuration (16 sets, 4 ways, 8 trackers, 4 write-back entries), built without coverage
-and with ``TB_CXX_OPT=-O0``. All nine passed and no assertion fired. The full-size build and the
-other tests were not run with these assertions.
+and with ``TB_CXX_OPT=-O0``. All nine passed and no assertion fired.
+
+After adding ``p_search_finds_line`` and ``p_search_finds_ways`` to ``awl_tagpipe`` we ran
+``dv/unit/tagpipe/run.sh`` in the ``small`` and ``formal_size`` configurations (seed 1, without
+coverage). All 48 tests passed and neither assertion fired. The last CI run then ran every test of
+the list, at both sizes, and every unit testbench with all of these assertions, and all 199
+passed.
 
 Not proved
 ==========
 
-- The eviction half of "no write-back lost" is bounded. An inductive invariant for it would have
-  to state where each row of the tag array lives (tag RAM, row write buffer or forwarding
-  window), which ties the proof to the inside of the tag pipeline.
-- The response bound is checked only for a request alone in the slice and accepted within the
-  first six cycles after reset, in the narrow environment above. The interface specification
-  lets an entry wait 128 eligible cycles before it becomes urgent, so a bound that holds under
-  any traffic is several hundred cycles, far past the depth that the solver reaches on the whole
-  slice.
+- The eviction proof covers ``awl_tagpipe`` with the trackers replaced by the record described
+  under "Eviction". It holds for the slice where ``p_search_finds_line``,
+  ``p_search_finds_ways``, ``p_invalidate_expected`` and ``p_invalidate_matches`` hold, which
+  the top-level tests check but nothing proves.
+- The response bound is checked for a request alone in the slice and accepted within the first
+  six cycles after reset (``progress``), and for the first of two reads that meet in one set
+  (``progress_meet``), in the narrow environments above. No bound is established for the second
+  of two meeting requests, or for a write that meets a read, which sleeps until the read's
+  tracker closes. Those need a depth past 35 frames, and ``bmc3`` on the whole slice took about 20
+  minutes to reach frame 32. The interface specification lets an entry wait 128 eligible cycles
+  before it becomes urgent, so a bound that holds under any traffic is several hundred cycles,
+  far past that depth.
 - The ``trk`` harness leaves the write-back entries free and the ``wb`` harness leaves the
   trackers and the read side of ``awl_axi`` out. Free inputs only add behaviour, so the proofs
   hold for the slice where the named assertions hold.

@@ -185,6 +185,21 @@ moved the line of ``M25`` by one (184 to 185), and that row was not run at its n
 changed ``awl_tagpipe.sv``, so the recorded proof of ``M05`` no longer matches the file and the
 next ``make mutants`` proves it again.
 
+The move of the tracker reader lists into a payload RAM moved ``M07`` and ``M10`` in
+``awl_mshr_trk.sv`` (lines 211 and 268 to 227 and 284) and took the line of ``M09`` (``awl_mshr``,
+datapath), because the invalidate now takes its line from the line read that it shares with AR
+and the read error report (``line_rd``). Its replacement ``M34`` was drawn with seed 1 and the
+whole ``awl_mshr`` testbench. It fell on the advance of the member pointers in
+``awl_mshr_pick.sv``, which changes only the pick order, so the tracker testbench, which checks
+that every pick is legal but not which one is made, passed it in all four of its configurations.
+The pick testbench (``pick`` and ``pick_odd``) was added for the pick order and its wait bound,
+which the tracker unit note states, and it killed the row. ``M34`` now names ``pick``.
+
+We ran ``python3 scripts/mutants.py run --rows M07 M09 M10 M34 --jobs 1``, after passing baselines
+of their tests. ``M07`` and ``M10`` were killed by ``unit/mshr/formal``, ``M34`` by ``pick`` and
+``pick_odd``, and ``M09`` was skipped as gone. Run again with ``--rows M34``, ``M34`` was killed
+by ``pick`` alone.
+
 The cut of the row storage of ``awl_tagpipe`` moved the lines of ``M01``, ``M02``, ``M03``,
 ``M05`` and ``M06``, and no row lost its line. ``M03`` now sits in the RAM address select of
 ``awl_tagpipe_wbuf``, because the walk takes its write data from the parent. We ran ``M01`` to
@@ -206,17 +221,24 @@ there. ``--rows`` followed by row ids runs only those rows.
 Every test of a row is run through ``dv/run_tests.sh`` in the copy, so a row can name a single
 top-level test, a whole unit testbench (``unit/tagpipe``) or one of its configurations
 (``unit/tagpipe/small``). A row names the cheapest test that we have seen kill it, and rows whose
-simulation survives keep the test they were drawn with. The rows with a top-level build start
-first, because they take longest.
+simulation survives keep the test they were drawn with. The unit rows start first. The rows with
+a top-level build start after them, and each waits until no top-level build of a ``make test`` in
+the same tree is running (``build/tb/<config>.lock``).
 
 The rows share one make jobserver. It has ``--jobs`` tokens, or ``JOBS`` where that is set, or
 else one per processor, and under a make without either it is the jobserver of that make
 (``make -j8 mutants``). A row holds one token while it runs, and its builds and simulations take
 more as they come free, so that the last rows build with every core.
 
-Mutant runs build without coverage (``COVERAGE=0``) and compile the top-level testbench's C++
-without optimization (``TB_CXX_OPT=-O0``), which takes about a third of the optimized compile,
-while the short tests of a row run about seven times slower. A row's result is read from the
+A row builds exactly as ``make test`` does, with coverage and the same C++ options, and every C++
+compile goes through ccache, with the cache in ``build/ccache`` of the tree that runs the script.
+A fault changes only a few of the C++ files that Verilator writes for the top-level testbench
+(2 and 4 of the 55 files of the small configuration for the two rows we compared, ``M28`` and
+``M22``), so the others come out of the cache
+that ``make test`` filled. That is why a top-level row waits for the builds of ``make test``, and
+why ``make test`` should run before ``make mutants``, or beside it in one make as in CI. A fault
+that changes the declarations of the model changes its header, and that row compiles in full. A
+row's result is read from the
 verdict lines of ``dv/run_tests.sh``. A ``FAIL`` line that reports no build, or a failing unit
 configuration whose build left no executable model, makes the row ``no build``, and one that
 reports the script's own time-out makes it ``timed out``. Any other ``FAIL`` line, or a ``KNOWN``
@@ -251,31 +273,41 @@ A build error is never a kill, and neither is a time-out. ``run`` exits non-zero
 proved equivalent with eqy. At most two rows may be waived, each with a note that starts with
 ``waived:`` and gives the reason.
 
-The times below are those of one run of ``.ci/run`` with ``JOBS=8`` on a shared 8-core machine
-whose load average stayed at about 30 from other work, beside ``make test`` in the same make. They
-are wall-clock times from the start of a row to its verdict, and they show the load more than the
-rows. Rows that waited for a job token (``M15``, ``M21`` and ``M24`` to ``M27``) took 20 to 28
-minutes and are left out. An earlier run on a less loaded machine, with two jobs for each row,
-took about 3 minutes for a top-level row. The script now times a row from the moment it gets its
-token.
+The script prints the wall time of each row from the moment it gets its token, and its CPU time,
+which is that of every process the row waited for, including an equivalence proof. The CPU times
+below are from one run of ``.ci/run`` with ``JOBS=8`` on a clean clone, on a shared 8-core
+machine at a load average of 30 to 39 from other work, beside ``make test`` in the same make. In
+that run the top-level rows did not yet wait for the builds of ``make test``, so the five rows
+that started while its small build was compiling compiled in full, and the rows that started
+after it found the unchanged files in the cache. The 29 rows that finished kept the status recorded in the table, and ``M32`` had not finished
+when the run was stopped.
 
 .. list-table::
    :header-rows: 1
 
    * - Rows
-     - Time per row
+     - CPU time per row
    * - ``awl_cfg`` (``small``)
-     - 33 s to 6 min
-   * - ``awl_data`` (``small``), ``awl_mshr`` (``formal``)
-     - 1 to 8 min
+     - 7 to 39 s
+   * - ``awl_data`` (``small``)
+     - 10 to 101 s
+   * - ``awl_mshr`` (``formal``)
+     - 6 to 46 s
    * - ``awl_tagpipe`` (``formal_size``, ``wide``)
-     - 2 to 8 min
-   * - ``M05`` and ``M08`` (whole testbench, proof reused)
-     - 10 and 5 min
-   * - ``M23`` (seven top-level tests, proof reused)
-     - 20 min
-   * - other top-level rows
-     - about 4.5 min, nearly all of it the small top-level build
+     - 35 to 119 s
+   * - ``M05`` (whole tag pipeline testbench, proof reused)
+     - 1,045 s
+   * - ``M08`` (whole tracker testbench, proof reused)
+     - 144 s
+   * - top-level rows compiled in full (``M21``, ``M22``, ``M25``, ``M27``, and ``M23`` with
+       both configurations)
+     - 515 to 1,809 s
+   * - top-level rows with the builds in the cache (``M24``, ``M30``, ``M28`` with four runs,
+       ``M33`` with both configurations and seven runs)
+     - 48 to 254 s
+
+Before the cache, a row compiled its top-level build without coverage and without optimization,
+and such a build of the small configuration took 290 CPU seconds.
 
 Equivalent mutants
 ==================

@@ -106,19 +106,68 @@ Run time
 
 The aims are 10 minutes for ``make test`` on 8 cores and 30 minutes for the whole CI run with
 the formal proofs, and a 2-core machine must finish the CI run within 90 minutes. A top-level
-run line reports its run time in seconds.
+run line reports its run time in seconds. ``make test`` writes the wall and CPU seconds of every
+build and run to ``build/tb/times.txt`` and prints their CPU total, ``make mutants`` prints the
+CPU seconds of each row, and ``.ci/run`` prints the number of cores and the elapsed time, CPU
+time and load average of each of its steps. CPU time is the figure to compare, because the
+machines are shared.
+
+Every C++ compile goes through ccache, with the cache in ``build/ccache``. The unit testbench
+builds then compile the Verilator runtime once per set of flags, which took a build of a
+``rtl/prim`` testbench from 36 to 6 CPU seconds. A mutant row builds as ``make test`` does and
+waits for the top-level builds of ``make test``, so that it compiles only the files that its
+fault changes.
 
 - Before the shared jobserver, ``make test`` with coverage took 24 minutes and ``.ci/run`` 42
   minutes (181 CPU minutes) on a shared 8-core machine.
-- With the current scripts, ``.ci/run`` with ``JOBS=8`` was run once on a clean clone on a
-  shared 8-core machine whose load average stayed between 24 and 41 from other work, so the run
-  got far less than 8 cores. Lint and elaboration passed, and ``make mutants`` ended after 38
-  minutes with 27 rows killed and 3 proved equivalent. ``make test`` shared the cores with the
-  mutants, and after 60 minutes its two coverage builds were still compiling (the full one
-  at 32 of 64 C++ files, the small one at 37 of 53), so the run was stopped. The
-  23 unit testbench configurations that had finished passed (70 verdict lines). No time of
-  ``make test`` has been measured with these scripts.
-- No run with ``JOBS=2`` has been made.
+- A later run of ``.ci/run`` with ``JOBS=8``, on a machine at a load average of 24 to 41 from
+  other work, was stopped after 60 minutes with the two coverage builds still compiling.
+- With the scripts of this note, ``.ci/run`` with ``JOBS=8`` ran on a clean clone for 94
+  minutes on the shared 8-core machine, at a load average of 20 to 43 (30 to 39 for most of the
+  run) from other work, and was stopped unfinished. Lint and elaboration passed. The coverage
+  builds took 715 CPU seconds (full size, 76 minutes of wall time) and 420 CPU seconds (small,
+  57 minutes). The 51 unit testbench verdicts that had come in all passed. No top-level run had
+  finished, because the unit runs were queued ahead of them (the full-size runs now come first).
+  Of the 30 live mutant rows, 29 finished with the status recorded in the table in 148 CPU
+  minutes, of which 107 went to five top-level rows that compiled in full while the small build
+  of ``make test`` was compiling (a row now waits for that build).
+- ``make formal`` with ``FORMAL_JOBS=3`` passed in 38 minutes of wall time and 12.4 CPU minutes
+  at the same load. sby reports a process time that sums all tasks so far, so the CPU time of
+  each task is not known. The tasks ended after 12 minutes (``wb``), 18 (``wb_cover``), 21
+  (``evict``, ``evict_reach``), 31 (``trk_cover``), 37 (``trk``) and 38 (``progress``,
+  ``progress_reach``).
+- The last ``.ci/run`` of this release, with ``JOBS=8`` on a clean clone with an empty HOME,
+  passed in 55.9 minutes and 207.6 CPU minutes (user and system time) on the shared 8-core
+  machine. Its load average was 21 at the start, from a synthesis, three layouts and a netlist
+  build beside it, and fell to about 5 by the end, after two of the layouts were stopped. The
+  first step (lint, elaboration, ``make test`` and ``make mutants`` on one jobserver) took 52.5
+  minutes and 187.2 CPU minutes. Within it ``make test`` took 49.8 minutes and 73.7 CPU minutes
+  for 103 jobs: the full-size coverage build 37.8 minutes of wall time (1,458 CPU seconds), the
+  small one 34.4 minutes (1,380), ``maint_bound`` 397 CPU seconds, ``random_traffic_full`` 107
+  for seed 6, and the other top-level runs under 30 seconds each. ``make mutants`` took 111.3 CPU
+  minutes, of which 71.6 went to three top-level rows (``M21``, ``M27``, ``M32``, about 1,430
+  CPU seconds each) that compiled in full, and 14.6 to ``M05``. ``make formal`` with 8 jobs took
+  192 seconds and 20.2 CPU minutes, and ``make coverage`` 8 seconds.
+- The three rows that compiled in full were taken to have started before ``make test`` had
+  created the lock file that a row waits on, so ``.ci/run`` now runs ``make mutants`` after
+  ``make test``. The next run showed that this was not the cause.
+- That run, of the same RTL with ``make mutants`` after ``make test``, on a clean clone with an
+  empty HOME and ``JOBS=8``, on the 8-core machine with no other work, passed in 37.1 minutes
+  and 228.7 CPU minutes. Lint, elaboration and ``make test`` took 16.3 minutes and 88.2 CPU
+  minutes, ``make test`` alone 16.3 minutes and 86.5 CPU minutes for 103 jobs. ``make mutants``
+  took 16.5 minutes and 117.6 CPU minutes, ``make formal`` 4.1 minutes and 22.7 CPU minutes,
+  ``make coverage`` 6 seconds. ``M21``, ``M27`` and ``M32`` again compiled in full (1,496, 1,476
+  and 1,493 CPU seconds) with the builds of ``make test`` already in the cache, so the cache does
+  not serve these three faults, for a reason not yet examined. ``M05`` took 926 CPU seconds and
+  every other row 243 or less.
+- No run with ``JOBS=2`` has been made. At 228.7 CPU minutes a 2-core run would need at least
+  115 minutes, past the 90-minute aim and close to the 120 minutes after which CI fails, and the
+  two aims on 8 cores are missed too (37.1 and 16.3 minutes against 30 and 10).
+
+The C++ optimization level was left at Verilator's default (``-Os`` for the model). The largest
+file of the full-size coverage build (``Vtb_top___024root__29.cpp``, 3.2 MB) compiled in 15 CPU
+seconds at ``-O0``, 51 at ``-O1`` and 68 at ``-Os``. The run time of the full-size tests at
+``-O1`` has not been measured, so the level was not changed.
 
 Tests
 =====
@@ -202,9 +251,10 @@ Tests
        released in bursts, at least 16 bursts in flight at once
    * - ``corner_ecc_poison``
      - small
-     - double-bit error injected into word 0, a partial write to words 1 to 7, reads return POISON
-       with good words 1 to 7, counters, log and interrupt, eviction writes the line with good words
-       1 to 7, a full write repairs it
+     - double-bit error injected into word 0, with ``INJECT`` polled until clear (see Injection
+       polling), a partial write to words 1 to 7, reads return POISON with good words 1 to 7,
+       counters, log and interrupt, eviction writes the line with good words 1 to 7, a full write
+       repairs it
    * - ``review_part_full_wb_full``
      - small
      - with every write-back entry held, a partial then a full write to one uncached line in the WB
@@ -332,6 +382,133 @@ Tests
      - small
      - as ``ingress_starvation``, with back-to-back maintenance walks that keep the MT class
        waiting as well; the checker holds each walk to the completion bound
+   * - ``victim_quota``
+     - small, full
+     - twelve cases, each in a set of its own and with partitions A and B of its own: A fills the
+       low half of the ways and B the high half with dirty lines, the case sets their minimum and
+       maximum, the lines that the rule must spare are hit, and one full-line write miss follows.
+       The line written back on AXI, the ``OCC`` registers of A, B and the requester, and which
+       lines still hit must follow the victim tiers and the enforcement modes (see Victim cases)
+   * - ``maint_range_edges``
+     - small
+     - clean, then invalidate, by a range whose first and last lines have a line of this slice
+       right outside them, with offset bits 5:0 of both range registers nonzero; right after each
+       start the range registers and ``MAINT_CMD`` are rewritten and a second start is refused.
+       Lines at both edges and inside are written back once per command, lines outside are left
+       alone, the clean keeps every line and the invalidate drops the range, ``OCC``, ``BUSY``,
+       ``DONE`` (cleared by the next start) and ``IRQ_STATUS.MAINT_DONE``
+   * - ``maint_held_way``
+     - small
+     - an invalidate by range over a dirty line and a line whose read miss holds its way with R
+       held: ``BUSY`` stays set for 600 cycles while the dirty line is written back, the read is
+       answered once R is released, and the command then completes with the filled line dropped
+       (a later read misses, ``OCC`` 0)
+   * - ``part_commit_atomic``
+     - small
+     - 3,000 reads and writes of one partition over three times as many lines of one set as it has
+       ways, with 10% backpressure, while its entry alternates, with 0 to 16 idle cycles after
+       each change, between the low half of the ways with allocation and the high half with
+       no-allocate. The checker takes every allocation near a commit against one whole entry,
+       and at the end ``OCC`` is at most the half of the ways
+   * - ``stash_hit_hints``
+     - small
+     - in each stash mode including the reserved mode 3: partial stash hits and full-line stash
+       misses, with ``i_sreq_hint`` set and clear, and a partial miss; hints only in modes 2 and
+       3 and only when asked for, a partial hit merged without memory traffic, allocation in modes
+       1 to 3 and write-through in mode 0
+
+Victim cases
+------------
+
+The interface specification (section "Victim choice") takes the victim from the lowest tier of
+the candidate ways: invalid ways, then lines whose owner is over its maximum, then lines whose
+owner is above its minimum, then the rest. Within a tier RRIP takes the lowest-numbered way with
+the highest RRPV, and a hit sets the RRPV of its way to 0. ``victim_quota`` hits the lines that
+the rule must spare, so that RRIP alone would take them last, and a wrong tier shows as the wrong
+line written back. The first case, with both partitions in one tier, shows that the hits alone do
+steer the victim. The hits come from a no-allocate partition of their own, which also reads every
+line at the end of each case, so these reads never allocate. The requester R is a third partition
+shared by the cases, so its ``OCC`` is compared by difference.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - A (low ways)
+     - B (high ways)
+     - Requester
+     - Victim
+   * - same tier
+     - above minimum, hit
+     - above minimum
+     - way mask, all ways
+     - B
+   * - over maximum, way mask
+     - over maximum, hit
+     - above minimum
+     - way mask, all ways
+     - A
+   * - over maximum, mode off
+     - over maximum, hit
+     - above minimum
+     - mode off, mask of B's ways (ignored)
+     - A
+   * - over maximum outside the mask
+     - over maximum, hit
+     - above minimum
+     - way mask, B's ways
+     - B
+   * - under minimum
+     - above minimum, hit
+     - under minimum
+     - quota, all ways, under its maximum
+     - A
+   * - at minimum
+     - above minimum, hit
+     - at minimum
+     - mode off
+     - A
+   * - over maximum against under minimum
+     - over maximum, hit
+     - under minimum
+     - quota, all ways, under its maximum
+     - A
+   * - requester at maximum, quota
+     - at maximum, hit
+     - over maximum
+     - A in quota mode, all ways
+     - A (own lines only)
+   * - requester at maximum, mode 3
+     - at maximum, hit
+     - over maximum
+     - A in mode 3 (acts as quota)
+     - A
+   * - requester at maximum, way mask
+     - at maximum, hit
+     - over maximum
+     - A in way-mask mode
+     - B
+   * - requester at maximum without own lines
+     - over maximum
+     - above minimum
+     - quota, maximum 0, no line in the set
+     - none, written through
+   * - empty mask
+     - over maximum
+     - above minimum
+     - way mask 0
+     - none, written through
+
+Injection polling
+-----------------
+
+The register map does not give the cycle in which an ``INJECT`` bit clears, and software polls it.
+``corner_ecc_poison`` polls from the completion of the write that applies the injection and fails
+when the bit is still set after ``2 x BANK_Q_DEPTH + 4`` cycles (20). The write's data goes with
+its request, and once it has committed its bank write waits behind at most ``BANK_Q_DEPTH``
+commands of two cycles each (interface specification, section "Data banks"). The four cycles
+beyond that cover the buffer read ahead of the bank write, the cycle in which the bit clears and
+one APB access.
 
 Resource use
 ------------
@@ -423,11 +600,12 @@ Requirements and review findings
    * - performance targets
      - ``perf_read_hits``, ``perf_stream_miss``, ``perf_isolation``
 
-Partition, stash and ingress audit
-==================================
+Partition, stash, ingress and maintenance audit
+===============================================
 
-We went through the partition, stash and ingress requirements and the interface specification
-item by item, and looked for a top-level test that checks each at the ports. Where none did, the
+We went through the partition, stash, ingress and maintenance requirements and the interface
+specification item by item, and looked for a top-level test that checks each at the ports. Where
+none did, the
 test named in the second column was added for it.
 
 .. list-table::
@@ -435,6 +613,8 @@ test named in the second column was added for it.
 
    * - Item
      - Checked by
+   * - a table update applied at once, every operation seeing one whole entry
+     - ``part_commit_atomic``, ``registers`` (staging applied only by the commit)
    * - enforcement mode, way mask, quota and allocation policy changed under traffic without
        draining
      - ``part_mode_changes``, ``random_traffic``
@@ -452,7 +632,17 @@ test named in the second column was added for it.
    * - way-mask shrink while dirty lines in the removed ways are hit
      - ``corner_mask_shrink``
    * - victim choice favors partitions over their maximum
-     - not checked at the ports (see the reference model note, Not checked)
+     - ``victim_quota``
+   * - a partition at or under its minimum is spared as a victim
+     - ``victim_quota``
+   * - quota mode: a partition at or over its maximum replaces only its own lines, and does not
+       allocate without one; an empty mask does not allocate; the miss is still served
+     - ``victim_quota``
+   * - enforcement mode 3 acts as quota mode, stash mode 3 as LLC plus hint
+     - ``victim_quota``, ``stash_hit_hints``
+   * - a stash hit, partial or full, sends a hint only in mode LLC plus hint and only when
+       ``i_sreq_hint`` is set
+     - ``stash_hit_hints``, ``stash_modes`` (full-line hits)
    * - credits per class, and a full RD class while write-backs flow
      - ``credits_classes``, ``credit_return``, ``reset_first_cycle``
    * - arbitration weights
@@ -476,6 +666,34 @@ test named in the second column was added for it.
      - ``stash_quota_hints``
    * - retry queue for set conflicts and a full tracker pool, without starvation
      - ``p1_line_sleeper``, ``p2_set_sleeper``, ``cex_single_reservation``, ``random_traffic``
+   * - clean and invalidate by range and by partition under traffic
+     - ``registers``, ``maint_bound``, ``random_traffic``
+   * - range bounds inclusive, offset bits of the range registers ignored
+     - ``maint_range_edges``
+   * - range and command copied at the start, a second start refused with ``MAINT_CMD`` kept, a
+       start clearing ``DONE``, ``IRQ_STATUS.MAINT_DONE``
+     - ``maint_range_edges``
+   * - a way held by an open tracker retried until the tracker closes, and then acted on
+     - ``maint_held_way``
+   * - a command written during the tag walk, a command cut by a reset
+     - ``reset_first_cycle``, ``reset_mid_traffic``
+   * - completion only after the write-backs of the walk have their B
+     - ``review_maint_clean_done``
+   * - completion bound
+     - the checker's maintenance bound in every test, ``maint_bound``, ``maint_bound_urgent``,
+       ``arb_weights``
+
+Items with no top-level check:
+
+- the hint queue rules at the cycle of a dequeue: a hint dropped on a full queue even when the
+  head leaves in that cycle, and a hint equal to the leaving head merged and not sent again. The
+  ports do not show the queue occupancy, so a test cannot place a new hint in that cycle without
+  reading the design;
+- the priority of class IN over the arbitrated classes, which is not visible at the ports;
+- victim choice under traffic. The checker checks the way mask and the quota margin in every
+  test, but the tiers only at the quiescent points of ``victim_quota``, because the flags that
+  victim choice are registered from the counters, and operations already in the pipeline decide
+  with older flags (interface specification, section "Table updates and occupancy").
 
 Cover points
 ============
@@ -510,7 +728,11 @@ than 16 bursts in flight):
 - at full size, every tracker and every write-back entry with its AXI burst in flight, and a miss
   returned because every way of its set was held (``random_traffic``);
 - stashes at and over the maximum in way-mask and quota modes, and a full hint queue while the
-  hint channel is held (``stash_quota_hints``).
+  hint channel is held (``stash_quota_hints``);
+- a victim taken against the RRIP order from each tier, a requester at its maximum restricted to
+  its own lines, and no allocation at the maximum and with an empty mask (``victim_quota``);
+- a maintenance operation on a way held by an open tracker (``maint_held_way``);
+- at least 50 table commits under misses of the partition (``part_commit_atomic``).
 
 Line and branch coverage
 ========================
@@ -626,6 +848,16 @@ run, coverage or unit testbench run has been made:
   seeds of ``random_traffic_full`` failed on the maintenance bound alone (a listed known issue).
   ``maint_bound`` took 752 s and ``random_traffic_full`` about 185 s of wall time each on a loaded
   machine, against the 900 s limit of a run.
+
+After ``victim_quota``, ``maint_range_edges``, ``stash_hit_hints``, ``maint_held_way`` and
+``part_commit_atomic`` were added, ``INJECT`` was polled in ``corner_ecc_poison`` and the checker
+took allocations near a table commit against one whole entry, every line of the small
+configuration ran by ``dv/run_tests.sh`` without coverage and with ``TB_CXX_OPT=-O0``: 47 passed
+and none failed. At full size ``victim_quota`` and both seeds of ``random_traffic_full`` ran
+with the same settings and passed (the latter in about 1,810 s each on a loaded machine). The
+other full-size lines and the unit testbenches were not run after these changes. In
+``corner_ecc_poison`` the first read of ``INJECT`` after the write's completion, 2 cycles later,
+showed the bit clear.
 
 The fix of ``start_traffic`` in the testbench matters for the older tests too. The call used to
 return before the traffic process had started, so a test that then waited for the traffic to end

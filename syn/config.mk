@@ -46,7 +46,9 @@ AWL_MACROS = fakeram7_256x256 fakeram_256x128 fakeram_256x64 fakeram7_256x32 fak
 	fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(AWL_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(AWL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export MACRO_PLACE_HALO = 2 2
+# Channels between macros must take a clock buffer. With a 2 um halo the macro placer packed
+# the banks of awl_data_bank along one edge with gaps too narrow for any cell.
+export MACRO_PLACE_HALO = 7 7
 export GDS_ALLOW_EMPTY = fake.*
 
 # CORNERS
@@ -56,6 +58,8 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
-export CORE_UTILIZATION = 40
+# awl_data_rsp has about one port per cell, so its die is sized for its pins.
+AWL_UTILIZATION_awl_data_rsp = 8
+export CORE_UTILIZATION = $(or $(AWL_UTILIZATION_$(AWL_TOP)),40)
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.55
