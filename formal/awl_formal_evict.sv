@@ -58,9 +58,10 @@ module awl_formal_evict
   localparam int ROW_W = tag_row_w(WAYS, SET_W);
   localparam int ROWS = SETS / TAG_BANKS;
   localparam int ROW_AW = (ROWS > 1) ? $clog2(ROWS) : 1;
-  localparam int WBUF_DEPTH = 2;
+  localparam int WBUF_DEPTH = 1;  // slots of a row write buffer
   localparam int VALID_BIT = ENTRY_W - TAG_W - 1;  // below the tag
   localparam int DIRTY_BIT = ENTRY_W - TAG_W - 2;
+  localparam int HIST = 3;  // window entries, P4 to P6
   localparam int STAGES = 4;  // P1 to P4, as the issue rule of the ingress counts them
   localparam int HISTORY = 6;  // P1 to P6
 
@@ -442,7 +443,6 @@ module awl_formal_evict
   // A set's row is in its bank's row write buffer if the buffer holds it, else in the tag RAM.
   // Rows committed since then are in the forwarding window.
   logic [     SETS-1:0][ROW_W-1:0] stored_row;
-  logic [TAG_BANKS-1:0]            wbuf_twice;
   logic [TAG_BANKS-1:0][ROW_W-1:0] p1_bank_row;
 
   for (genvar bank = 0; bank < TAG_BANKS; bank++) begin : g_bank
@@ -456,11 +456,16 @@ module awl_formal_evict
       assign buf_row[slot]  = u_tagpipe.g_bank[bank].u_wbuf.row_r[slot];
     end
 
-    assign wbuf_twice[bank] = buf_valid[0] && buf_valid[1] && (buf_addr[0] == buf_addr[1]);
-
-    // The row that an operation in P1 will see in P2
-    assign p1_bank_row[bank] = u_tagpipe.find_hit[bank] ? u_tagpipe.find_row[bank] :
-        u_tagpipe.g_bank[bank].u_ram.macro_rdata_r;
+    // The row that an operation in P1 will see in P2. P2 reads the buffer slot that P1 found, and
+    // nothing is pushed into a buffer that holds a row, because the bank is then stalled.
+    always_comb begin
+      p1_bank_row[bank] = u_tagpipe.g_bank[bank].u_ram.macro_rdata_r;
+      for (int slot = 0; slot < WBUF_DEPTH; slot++) begin
+        if (u_tagpipe.find_hit[bank] && (32'(u_tagpipe.find_slot[bank]) == slot)) begin
+          p1_bank_row[bank] = buf_row[slot];
+        end
+      end
+    end
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       localparam int SET = (row << TAG_BANK_W) | bank;
@@ -499,15 +504,22 @@ module awl_formal_evict
     end
   end
 
-  // The cell of the commit in P5 as it was before that commit
+  // The cells of the commits in P5 and P6 as they were before those commits. The shadow before
+  // P5 is the one after P6, and the shadow before P6 takes back the cell of P6 as well.
   logic [ SET_W-1:0]                       p5_cell_set_r;
   logic [ WAY_W-1:0]                       p5_cell_way_r;
   logic                                    p5_old_valid_r;
   logic                                    p5_old_dirty_r;
   logic [LINE_W-1:0]                       p5_old_line_r;
+  logic [ SET_W-1:0]                       p6_cell_set_r;
+  logic [ WAY_W-1:0]                       p6_cell_way_r;
+  logic                                    p6_old_valid_r;
+  logic [LINE_W-1:0]                       p6_old_line_r;
   logic [  SETS-1:0][WAYS-1:0]             before_valid;
   logic [  SETS-1:0][WAYS-1:0]             before_dirty;
   logic [  SETS-1:0][WAYS-1:0][LINE_W-1:0] before_line;
+  logic [  SETS-1:0][WAYS-1:0]             older_valid;
+  logic [  SETS-1:0][WAYS-1:0][LINE_W-1:0] older_line;
 
   always_ff @(posedge i_clk) begin
     p5_cell_set_r  <= cell_set;
@@ -515,6 +527,10 @@ module awl_formal_evict
     p5_old_valid_r <= u_check.old_valid;
     p5_old_dirty_r <= u_check.old_dirty;
     p5_old_line_r  <= u_check.old_line;
+    p6_cell_set_r  <= p5_cell_set_r;
+    p6_cell_way_r  <= p5_cell_way_r;
+    p6_old_valid_r <= p5_old_valid_r;
+    p6_old_line_r  <= p5_old_line_r;
   end
 
   always_comb begin
@@ -524,6 +540,13 @@ module awl_formal_evict
     before_valid[p5_cell_set_r][p5_cell_way_r] = p5_old_valid_r;
     before_dirty[p5_cell_set_r][p5_cell_way_r] = p5_old_dirty_r;
     before_line[p5_cell_set_r][p5_cell_way_r] = p5_old_line_r;
+  end
+
+  always_comb begin
+    older_valid = before_valid;
+    older_line = before_line;
+    older_valid[p6_cell_set_r][p6_cell_way_r] = p6_old_valid_r;
+    older_line[p6_cell_set_r][p6_cell_way_r] = p6_old_line_r;
   end
 
   always_comb begin
@@ -570,6 +593,42 @@ module awl_formal_evict
     return agrees;
   endfunction
 
+  // A window entry agrees with the shadow when the state bits of every way have the shadow's
+  // valid bit and, if valid, its dirty bit, and the tag that it changed, if valid, gives the
+  // shadow's line.
+  function automatic logic entry_agrees(input logic [WAYS-1:0][TAG_STATE_W-1:0] state,
+                                        input logic tag_set, input logic [WAY_W-1:0] tag_way,
+                                        input logic [TAG_W-1:0] tag, input logic [SET_W-1:0] set,
+                                        input logic [WAYS-1:0] valid, input logic [WAYS-1:0] dirty,
+                                        input logic [WAYS-1:0][LINE_W-1:0] line);
+    logic agrees;
+    agrees = 1'b1;
+    for (int w = 0; w < WAYS; w++) begin
+      if (state[w][VALID_BIT] != valid[w]) begin
+        agrees = 1'b0;
+      end
+      if (valid[w] && (state[w][DIRTY_BIT] != dirty[w])) begin
+        agrees = 1'b0;
+      end
+    end
+    if (tag_set && valid[tag_way] && ({tag, set} != line[tag_way])) begin
+      agrees = 1'b0;
+    end
+    return agrees;
+  endfunction
+
+  // The ways of a set whose valid bit or line differ between two shadows
+  function automatic logic [WAYS-1:0] ways_replaced(
+      input logic [WAYS-1:0] old_valid, input logic [WAYS-1:0][LINE_W-1:0] old_line,
+      input logic [WAYS-1:0] new_valid, input logic [WAYS-1:0][LINE_W-1:0] new_line);
+    logic [WAYS-1:0] replaced;
+    for (int w = 0; w < WAYS; w++) begin
+      replaced[w] = (old_valid[w] != new_valid[w]) ||
+          (new_valid[w] && (old_line[w] != new_line[w]));
+    end
+    return replaced;
+  endfunction
+
   // ROW INVARIANTS
   // The initialization walk writes the rows in address order, and nothing is issued or committed
   // before it ends.
@@ -581,8 +640,10 @@ module awl_formal_evict
   logic             p3_kept;
   logic             p4_kept;
   logic             p4_same_kept;
+  logic             p4_tag_kept;
   logic             p5_kept;
   logic             p6_kept;
+  logic             init_row_kept;
   logic [SET_W-1:0] p1_set;
   logic [SET_W-1:0] p2_set;
   logic [SET_W-1:0] p3_set;
@@ -594,6 +655,9 @@ module awl_formal_evict
   assign init_busy = u_tagpipe.init_busy_r;
   assign init_quiet = !init_busy || ((shadow_valid == '0) && (history_valid_r == '0) &&
                                      (u_tagpipe.o_tag_bank_busy == '0));
+
+  // The walk writes the row held in P4, which stays invalid until the walk ends.
+  assign init_row_kept = !init_busy || row_agrees(u_tagpipe.p4_row_r, '0, '0, '0, '0);
 
   assign p1_set = history_set_r[0][SET_W-1:0];
   assign p2_set = history_set_r[1][SET_W-1:0];
@@ -610,8 +674,9 @@ module awl_formal_evict
     end
   end
 
-  // P1 sees every commit so far. P2 sees every commit before the one in P5. P3 forwards the newest row, P4 holds
-  // the row after its own commit, and P5 and P6 hold the newest rows of their sets.
+  // P1 sees every commit so far. P2 sees every commit before the one in P5. P3 forwards the
+  // newest row and P4 holds the row after its own commit. The entries of P5 and P6 hold the state
+  // and the changed tag of the row after their own commits.
   assign p1_kept = !history_valid_r[0] || row_agrees(
       p1_bank_row[u_tagpipe.p1_bank_r],
       p1_set,
@@ -626,35 +691,66 @@ module awl_formal_evict
       p3_row, p3_set, after_valid[p3_set], after_dirty[p3_set], after_line[p3_set]
   );
   assign p4_kept = !history_valid_r[3] || row_agrees(
-      u_tagpipe.win_row_r[0], p4_set, after_valid[p4_set], after_dirty[p4_set], after_line[p4_set]
+      u_tagpipe.p4_row_r, p4_set, after_valid[p4_set], after_dirty[p4_set], after_line[p4_set]
   );
   // A row that is not written leaves the shadow as it was.
   assign p4_same_kept = !history_valid_r[3] || u_tagpipe.p4_changed_r || row_agrees(
-      u_tagpipe.win_row_r[0],
-      p4_set,
-      shadow_valid[p4_set],
-      shadow_dirty[p4_set],
-      shadow_line[p4_set]
+      u_tagpipe.p4_row_r, p4_set, shadow_valid[p4_set], shadow_dirty[p4_set], shadow_line[p4_set]
   );
-  assign p5_kept = !history_valid_r[4] || row_agrees(
-      u_tagpipe.win_row_r[1],
+  assign p4_tag_kept = !history_valid_r[3] || entry_agrees(
+      u_tagpipe.win_state[0],
+      u_tagpipe.win_tag_set_r[0],
+      u_tagpipe.win_tag_way_r[0][WAY_W-1:0],
+      u_tagpipe.win_tag_r[0],
+      p4_set,
+      after_valid[p4_set],
+      after_dirty[p4_set],
+      after_line[p4_set]
+  );
+  assign p5_kept = !history_valid_r[4] || entry_agrees(
+      u_tagpipe.win_state[1],
+      u_tagpipe.win_tag_set_r[1],
+      u_tagpipe.win_tag_way_r[1][WAY_W-1:0],
+      u_tagpipe.win_tag_r[1],
       p5_set,
       shadow_valid[p5_set],
       shadow_dirty[p5_set],
       shadow_line[p5_set]
   );
-  assign p6_kept = !history_valid_r[5] || (history_valid_r[4] && (p5_set == p6_set)) || row_agrees(
-      u_tagpipe.win_row_r[2],
+  assign p6_kept = !history_valid_r[5] || entry_agrees(
+      u_tagpipe.win_state[2],
+      u_tagpipe.win_tag_set_r[2],
+      u_tagpipe.win_tag_way_r[2][WAY_W-1:0],
+      u_tagpipe.win_tag_r[2],
       p6_set,
-      shadow_valid[p6_set],
-      shadow_dirty[p6_set],
-      shadow_line[p6_set]
+      before_valid[p6_set],
+      before_dirty[p6_set],
+      before_line[p6_set]
   );
 
-  // A tag match in P3 that no window entry killed is a match on the forwarded row, because P4
-  // kills every way whose line it replaces or drops.
+  // A tag match in P3 that no window entry killed is a match on the forwarded row, because every
+  // entry kills exactly the way whose tag it changed, and that is the only way whose line its
+  // commit replaced or dropped.
   logic [WAYS-1:0] p3_match_kept;
   logic [WAYS-1:0] p4_kill_kept;
+  logic            p5_kill_kept;
+  logic            p6_kill_kept;
+  logic [HIST-1:0] tag_kill_kept;
+
+  always_comb begin
+    for (int k = 0; k < HIST; k++) begin
+      tag_kill_kept[k] = !history_valid_r[STAGES-1+k] ||
+          (u_tagpipe.win_kill_r[k] == (u_tagpipe.win_tag_set_r[k] ?
+                                       WAYS'(1) << u_tagpipe.win_tag_way_r[k][WAY_W-1:0] : WAYS'(0)));
+    end
+  end
+
+  assign p5_kill_kept = !history_valid_r[4] || ((ways_replaced(
+      before_valid[p5_set], before_line[p5_set], shadow_valid[p5_set], shadow_line[p5_set]
+  ) & ~u_tagpipe.win_kill_r[1]) == '0);
+  assign p6_kill_kept = !history_valid_r[5] || ((ways_replaced(
+      older_valid[p6_set], older_line[p6_set], before_valid[p6_set], before_line[p6_set]
+  ) & ~u_tagpipe.win_kill_r[2]) == '0);
 
   always_comb begin
     for (int w = 0; w < WAYS; w++) begin
@@ -740,16 +836,16 @@ module awl_formal_evict
   logic [GROUPS:1] group_kept;
 
   assign group_kept[1] = history_kept && history_distinct && eq_kept && init_quiet &&
-      (wbuf_twice == '0) && window_p4_kept && (in_kept == '1) && alloc_free &&
-      (trk_err_kept == '1);
+      window_p4_kept && (in_kept == '1) && alloc_free &&
+      (trk_err_kept == '1) && init_row_kept && (tag_kill_kept == '1);
   assign group_kept[2] = (stored_kept == '1);
   assign group_kept[3] = p1_kept;
   assign group_kept[4] = p2_kept;
   assign group_kept[5] = p3_kept;
-  assign group_kept[6] = p4_kept && p4_same_kept;
+  assign group_kept[6] = p4_kept && p4_same_kept && p4_tag_kept;
   assign group_kept[7] = p5_kept && p6_kept;
   assign group_kept[8] = (p3_match_kept == '1);
-  assign group_kept[9] = (p4_kill_kept == '1);
+  assign group_kept[9] = (p4_kill_kept == '1) && p5_kill_kept && p6_kill_kept;
   assign group_kept[10] = (trk_way_kept == '1);
   assign group_kept[11] = ((trk_p2_line_seen & trk_p2_way_seen) == '1) &&
       ((trk_p3_line_seen & trk_p3_way_seen) == '1);
@@ -769,11 +865,12 @@ module awl_formal_evict
         a_evict_history_distinct : assert (history_distinct);
         a_evict_eq_kept : assert (eq_kept);
         a_evict_init_quiet : assert (init_quiet);
-        a_evict_wbuf_once : assert (wbuf_twice == '0);
         a_evict_window_p4_kept : assert (window_p4_kept);
         a_evict_in_kept : assert (in_kept == '1);
         a_evict_alloc_free : assert (alloc_free);
         a_evict_trk_err_kept : assert (trk_err_kept == '1);
+        a_evict_init_row_kept : assert (init_row_kept);
+        a_evict_tag_kill_kept : assert (tag_kill_kept == '1);
       end
       if ((GROUP == 0) || (GROUP == 2)) begin
         a_evict_stored_kept : assert (stored_kept == '1);
@@ -790,6 +887,7 @@ module awl_formal_evict
       if ((GROUP == 0) || (GROUP == 6)) begin
         a_evict_p4_kept : assert (p4_kept);
         a_evict_p4_same_kept : assert (p4_same_kept);
+        a_evict_p4_tag_kept : assert (p4_tag_kept);
       end
       if ((GROUP == 0) || (GROUP == 7)) begin
         a_evict_p5_kept : assert (p5_kept);
@@ -800,6 +898,8 @@ module awl_formal_evict
       end
       if ((GROUP == 0) || (GROUP == 9)) begin
         a_evict_p4_kill_kept : assert (p4_kill_kept == '1);
+        a_evict_p5_kill_kept : assert (p5_kill_kept);
+        a_evict_p6_kill_kept : assert (p6_kill_kept);
       end
       if ((GROUP == 0) || (GROUP == 10)) begin
         a_evict_trk_way_kept : assert (trk_way_kept == '1);
