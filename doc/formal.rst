@@ -162,22 +162,34 @@ that the properties compare against.
 
 A row agrees with the shadow when each way has the shadow's valid bit and, if valid, its dirty
 bit and line. Parity, owner and RRPV bits are left free, so any victim choice and any parity
-repair is covered.
+repair is covered. The window entries of P5 and P6 keep only the state bits of every way and the
+one tag that their commit changed. Such an entry agrees with the shadow when the state bits of
+each way have the shadow's valid bit and, if valid, its dirty bit, and the changed tag, where its
+way is valid, gives the shadow's line.
 
-- ``a_evict_stored_kept``, ``a_evict_wbuf_once``, ``a_evict_init_quiet``: for every set the row
-  in the bank's row write buffer, or in the tag RAM where the buffer does not hold it, agrees with
-  the shadow. A buffer never holds a row twice. During the initialization walk nothing is in
-  flight, the shadow is empty and only rows that the walk has not reached are exempt
-- ``a_evict_p1_kept``, ``a_evict_p2_kept``: the row that an operation in P1 will get (the buffer
-  hit or the RAM read data) agrees with the shadow, and the row in P2 agrees with the shadow as it
-  was before the commit in P5. The harness keeps the old state of the cell of that commit
-- ``a_evict_p3_kept``, ``a_evict_p4_kept``, ``a_evict_p4_same_kept``: the row forwarded in P3 and
-  the new row in P4 agree with the shadow after the commit in P4, and a row that P4 does not write
-  agrees with the shadow before it
-- ``a_evict_p5_kept``, ``a_evict_p6_kept``: the rows of P5 and P6 agree with the shadow where they
-  are the newest of their set
-- ``a_evict_p3_match_kept``, ``a_evict_p4_kill_kept``: P4 kills every way whose line it drops or
-  replaces, so a tag match in P3 that no window entry killed is a match on the forwarded row
+The harness keeps the old contents of the cells of the commits in P5 and P6. With them it forms
+the shadow after the commit in P6 (the shadow with the cell of P5 taken back) and the shadow
+before it (with the cell of P6 taken back as well).
+
+- ``a_evict_stored_kept``, ``a_evict_init_quiet``, ``a_evict_init_row_kept``: for every set the
+  row in the bank's row write buffer, or in the tag RAM where the buffer does not hold it, agrees
+  with the shadow. During the initialization walk nothing is in flight, the shadow is empty, only
+  rows that the walk has not reached are exempt, and the row held in P4, which the walk writes, is
+  invalid. A buffer has one slot, so it cannot hold a row twice
+- ``a_evict_p1_kept``, ``a_evict_p2_kept``: the row that an operation in P1 will get (the row in
+  the buffer slot that its search found, or the RAM read data) agrees with the shadow, and the row
+  in P2 agrees with the shadow after the commit in P6. P2 reads the buffer slot a cycle after the
+  search, and nothing is pushed into a buffer that holds a row, because the bank is then stalled
+- ``a_evict_p3_kept``, ``a_evict_p4_kept``, ``a_evict_p4_same_kept``, ``a_evict_p4_tag_kept``:
+  the row forwarded in P3 and the new row in P4 agree with the shadow after the commit in P4, as
+  does the tag that P4 changed, and a row that P4 does not write agrees with the shadow before it
+- ``a_evict_p5_kept``, ``a_evict_p6_kept``: the window entries of P5 and P6 agree with the shadow
+  after their own commits
+- ``a_evict_p3_match_kept``, ``a_evict_tag_kill_kept``, ``a_evict_p4_kill_kept``,
+  ``a_evict_p5_kill_kept``, ``a_evict_p6_kill_kept``: every window entry kills exactly the way
+  whose tag it changed, and the commits in P4, P5 and P6 replaced or dropped no line outside the
+  ways that they killed. A tag in P3 that no same-set entry changed is therefore still the tag of
+  the raw row, and a tag match in P3 that no window entry killed is a match on the forwarded row
 - ``a_evict_history_kept``, ``a_evict_history_distinct``, ``a_evict_eq_kept``: the harness's
   record of the last six issues agrees with the stage registers of P1 to P5 and the commit, each
   operation in it is legal, the issue rule holds between every two of them, and the set compares
@@ -203,7 +215,9 @@ the search, every open tracker of the line and every way that an open tracker ho
 Extra hits and held ways are allowed because they only return or narrow a decision. The proof
 therefore does not depend on the inside of ``awl_mshr_trk``.
 
-The invariants are split into eleven groups. Each of the tasks ``evict_history``,
+The invariants are split into eleven groups. ``evict_history`` holds the history, issue, window
+record, initialization and kill bits, ``evict_p4`` the three P4 invariants, ``evict_p56`` the two
+entries, and ``evict_kill`` the three kill invariants. Each of the tasks ``evict_history``,
 ``evict_stored``, ``evict_p1``, ``evict_p2``, ``evict_p3``, ``evict_p4``, ``evict_p56``,
 ``evict_match``, ``evict_kill``, ``evict_trk_way`` and ``evict_trk_seen`` proves one group by
 k-induction, and ``evict`` proves the three properties. Every one of these tasks assumes that all
@@ -503,6 +517,14 @@ near 30:
 
 ``evict_kill``, ``evict_trk_way``, ``evict_trk_seen`` and ``evict_reach`` were not timed alone.
 
+The figures above are from the tag pipeline with two-row write buffers and whole rows in the
+window. After the invariants were redone for one-row buffers and compact window entries, ``make
+formal FORMAL_JOBS=1`` ran all 21 tasks and passed in 32 min 51 s of wall time and 20.9 CPU
+minutes, at a load average near 14 on the shared 8-core machine. Every proof was proved, every
+cover reached, and the three reach tasks failed as expected. The twelve eviction proof tasks ran
+one after another in 4 min 20 s of wall time and 135 s of process time, and no single one took
+more than a minute.
+
 In the two CI runs of this release, ``make formal`` ran all 21 tasks with ``FORMAL_JOBS=8`` on
 the 8-core machine and passed in 192 seconds (20.2 CPU minutes, load average near 6) and in 248
 seconds (22.7 CPU minutes, machine otherwise idle), so the target meets its ten minutes on 8
@@ -540,6 +562,10 @@ both are caught by the induction step of length 2:
   maintenance only): ``evict`` fails on ``a_wb_evict_written``
 - the victim may be a way held by a tracker (``cand = base``): ``evict_trk_way`` fails on
   ``a_evict_trk_way_kept``
+
+Both faults were put into a copy again after the invariants were redone for the one-row write
+buffers and the compact window entries, and each failed its task on the same assertion in the
+induction step.
 
 A third fault, which raised the release of write-back entry 1 in ``ENTRY_ISSUED`` without its B,
 left ``wb`` passing. It changes only ``o_release`` and ``o_evt_free``, which no write-back

@@ -448,20 +448,43 @@ limit now measure:
      - 46,229 (75,678 before the payload RAM)
      - whole
    * - ``awl_tagpipe``
-     - 79,615
-     - not yet
+     - 53,168 (79,615 before the row storage cut)
+     - whole
 
-The ``awl_data``, ``awl_ingress`` and ``awl_tagpipe`` figures are from the RTL with one line
-buffer RAM per line, before the split by beat, and the ``awl_mshr`` figure is from the tracker
-change. ``awl_data`` is laid out as its four kinds of sub-module, one bank standing for all four,
-which leaves about 4,000 cells of its own arbiters and FIFOs without a layout. ``awl_tagpipe``
-is still past the limit because it holds whole 16-way tag rows of 720 bits in its stage
-registers, its forwarding window and two slots of each of its four row write buffers. Its own
-logic is about 17,500 cells, so laying out only its sub-modules would leave that out, and
-``awl_tagpipe_decide`` and ``awl_tagpipe_keys`` have no clock, so they cannot be laid out alone.
-A change that keeps one slot per write buffer and only the state bits in most window entries
-brings it to 53,168 cells; it is not part of this release, because the eviction proof names the
-registers it changes (the note "Formal proofs").
+The ``awl_data`` and ``awl_ingress`` figures are from the RTL with one line buffer RAM per line,
+before the split by beat, and the ``awl_mshr`` figure is from the tracker change. ``awl_data`` is
+laid out as its four kinds of sub-module, one bank standing for all four, which leaves about
+4,000 cells of its own arbiters and FIFOs without a layout.
+
+``awl_tagpipe`` was past the limit while it held whole 16-way tag rows of 720 bits in its stage
+registers, its forwarding window and two slots of each of its four row write buffers (79,615
+cells with 13,379 flops). Each buffer now holds one row, and the window keeps the state bits and
+the one changed tag of each entry, with a whole row only in P4 for the row write. The tag pipeline
+note gives the reasons, and the eviction proof was redone for these registers. Synthesized alone
+at 256 sets on the RTL of this release (``make pnr-synth-awl_tagpipe``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Flops
+     - Macros
+   * - ``awl_tagpipe``
+     - 53,168
+     - 8,780
+     - 12
+   * - ``awl_tagpipe_decide``
+     - 12,028
+     - 0
+     - 0
+   * - ``awl_tagpipe_wbuf``
+     - 4,256
+     - 727
+     - 0
+
+``awl_tagpipe`` is laid out whole, and its layout has not been run. ``awl_tagpipe_decide`` and
+``awl_tagpipe_keys`` have no clock, so they cannot be laid out alone.
 
 Unit layouts
 ------------
@@ -612,6 +635,8 @@ Not run
 =======
 
 - Timing of the 256-set slice as a whole.
+- Full-size ``make synth`` of ``awl_tagpipe`` with its cut row storage. Its timing rows above are
+  from before the cut.
 - Layout of ``awl_tagpipe`` and ``awl_ingress``, and layouts that finished routing for
   ``awl_stash``, ``awl_part`` and the sub-modules of ``awl_data``.
 - Clock tree, hold repair and routing of the full-size slice. Its hold figure is before clock

@@ -227,6 +227,10 @@ Assertions
    * - ``p_no_overflow``, ``p_one_copy_per_row``, ``p_no_access_in_init`` (``awl_tagpipe_wbuf``)
      - the row write buffer never drops a write and never holds a row twice
 
+The eviction proof of the note "Formal proofs" (section "Eviction") reads the tag RAM contents,
+the row write buffers, the window entries and the stage registers of this unit by their
+hierarchical names, so a change to any of them means redoing its invariants.
+
 Unit testbench
 ==============
 
@@ -279,8 +283,9 @@ Results
 -------
 
 We ran ``dv/unit/tagpipe/run.sh`` with seed 1 on the RTL with one-row write buffers and compact
-window entries. All 78 tests passed: 24 in each of ``small``, ``wide`` and ``formal_size``, and 6
-in ``full``. With two-row buffers the counts were the same except that no bank ever stalled. With
+window entries, and again with the search assertions ``p_search_finds_line`` and
+``p_search_finds_ways`` added. All 78 tests passed both times, 24 in each of ``small``, ``wide``
+and ``formal_size``, and 6 in ``full``, with the same lookup figures. With two-row buffers the counts were the same except that no bank ever stalled. With
 one row, a bank stalls in 373 cycles of the random stream, and issue takes another bank in each
 of them.
 
@@ -344,9 +349,10 @@ alone at ``AWL_SETS=256`` (``make pnr-synth-<module>``), with the widths of ``sy
      - 727
      - 0
 
-``awl_tagpipe_decide`` is all logic and has no clock port, so its synthesis ends when the flow
-reads the SDC, after the cell count has been written. It cannot be laid out alone, which the unit
-layout does not need.
+The ``awl_tagpipe`` count was taken again with the search assertions in the RTL, which synthesis
+does not read, and it is unchanged. ``awl_tagpipe_decide`` is all logic and has no clock port,
+so its synthesis ends when the flow reads the SDC, after the cell count has been written. It
+cannot be laid out alone, which the unit layout does not need.
 
 The 4,599 flops that went are the second slot of each write buffer with its address and valid
 bit (4 x 727), the whole rows of the window entries in P5 and P6 less the state bits and changed
