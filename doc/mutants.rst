@@ -208,14 +208,15 @@ The cut of the row storage of ``awl_tagpipe`` moved the lines of ``M01``, ``M02`
 ``--skip-baseline``. Its copy passed all 78 tests of the four configurations of
 ``unit/tagpipe``, and eqy proved it equivalent again on the changed ``awl_tagpipe.sv``.
 
-The search assertions that ``awl_tagpipe.sv`` gained from the main line moved no row of the tag
-pipeline. After ``dv/unit/tagpipe/run.sh`` had passed on the merged RTL, we ran ``python3
+The search assertions added to ``awl_tagpipe.sv`` moved no row of the tag pipeline. After ``dv/unit/tagpipe/run.sh`` had passed on the merged RTL, we ran ``python3
 scripts/mutants.py run --rows M01 M02 M03 M04 M05 M06 --jobs 1 --skip-baseline``. ``M01`` to
 ``M04`` were killed by the tests they name. The copy of ``M05`` passed all 78 tests of
 ``unit/tagpipe``, and its equivalence proof on the changed ``awl_tagpipe.sv`` was stopped after
 13 minutes on a loaded machine, with 484 of its 2,584 partitions proved and none failed, to leave
 the cores to the formal proofs. ``M05`` therefore keeps the proof recorded for the earlier
 ``awl_tagpipe.sv``, whose digest no longer matches, so the next ``make mutants`` proves it again.
+The run was stopped with it, before ``M06``, which was then run alone with ``--rows M06`` and
+killed by ``unit/tagpipe/formal_size``.
 
 Running
 =======
