@@ -366,6 +366,14 @@ top-level tests ``smoke_paths``, ``random_traffic``, ``corner_set_all_held``,
 ``corner_same_set_pairs``, ``corner_mask_shrink``, ``cex_window``, ``cex_window_depth`` and
 ``review_part_full_wb_full`` passed.
 
+With the search assertions added, the performance tests gave the same three figures, and these
+top-level tests passed (``dv/run_tests.sh`` with one job, 34 runs): ``smoke_paths`` in both
+configurations, ``random_traffic`` with seeds 1 to 4, ``random_traffic_full`` with seed 5,
+``victim_quota`` in both configurations, ``maint_bound``, ``maint_bound_urgent``,
+``maint_range_edges``, ``maint_held_way``, ``part_commit_atomic``, ``stash_modes``,
+``stash_mode_accept``, ``stash_quota_hints``, ``stash_hit_hints``, every ``cex_*`` test and every
+``review_*`` test of the test list.
+
 The row that a buffer holds stays whole, because the tag macros have no write mask and a buffered
 row is written to the RAM in one cycle without a read. We kept the stage registers in
 ``awl_tagpipe`` itself rather than moving them into a sub-module, because the unit is under the
