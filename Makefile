@@ -42,8 +42,8 @@ lint-slang-syn: $(SYN_F)
 	slang -q -Werror --top $(TOP) -f $(SYN_F)
 
 # The formal harnesses, as simulation sees them and as the proofs read them
-FORMAL_SV := formal/awl_formal_check.sv formal/awl_formal_evict.sv formal/awl_formal_top.sv \
-	formal/awl_formal_trk.sv formal/awl_formal_wb.sv
+FORMAL_SV := formal/awl_formal_check.sv formal/awl_formal_env.sv formal/awl_formal_evict.sv \
+	formal/awl_formal_top.sv formal/awl_formal_trk.sv formal/awl_formal_wb.sv
 FORMAL_TOPS := awl_formal_evict awl_formal_top awl_formal_trk awl_formal_wb
 
 lint-formal: $(RTL_F)

@@ -43,6 +43,12 @@ Harnesses
      - ``awl_top``
      - the core port under the credit rules, an AXI memory, the stash and APB ports idle
 
+The three unit harnesses share ``formal/awl_formal_env.sv``. It holds the single reset cycle, the
+record of the last issues, the issue rules of ``awl_ingress`` as assumptions, and the checker with
+its core and stash ports tied off. The tag pipeline and tracker harnesses keep six and four
+issues, and the write-back harness leaves the issue port idle, so its rules are never applied
+there. The harnesses refer to the checker as ``u_env.u_check``.
+
 The checker ``formal/awl_formal_check.sv`` holds the properties. It watches the commit record,
 the tracker and write-back free vectors, the AXI write channels and the core and stash ports, and
 keeps its own records, so a property never trusts the state that it checks. Every harness uses it
@@ -524,6 +530,32 @@ minutes, at a load average near 14 on the shared 8-core machine. Every proof was
 cover reached, and the three reach tasks failed as expected. The twelve eviction proof tasks ran
 one after another in 4 min 20 s of wall time and 135 s of process time, and no single one took
 more than a minute.
+
+After the reset, the issue history, the issue rules and the checker tie-offs moved into
+``formal/awl_formal_env.sv``, the 17 tasks of the three unit harnesses were run again with ``sby
+-j 1`` and passed in the same way, in 14 min 39 s of wall time and 8.5 CPU minutes, models
+included. Process times per task, against the run before the move:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tasks
+     - Before
+     - With the shared environment
+   * - twelve eviction proof tasks
+     - 135 s
+     - 128 s
+   * - ``wb_cover``
+     - 37 s
+     - 34 s
+   * - ``trk_cover``
+     - 65 s
+     - 71 s
+
+The differences are within what the load of the shared machine gives, so the move costs nothing
+in the proofs. The two planted faults of ``awl_tagpipe_decide`` (see below) were run against the
+moved harness as well and are caught on the same assertions. The progress tasks do not use the
+environment module.
 
 In the two CI runs of this release, ``make formal`` ran all 21 tasks with ``FORMAL_JOBS=8`` on
 the 8-core machine and passed in 192 seconds (20.2 CPU minutes, load average near 6) and in 248

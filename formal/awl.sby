@@ -45,21 +45,21 @@ smtb: smtbmc bitwuzla
 aig: abc bmc3
 
 [script]
-trk_property: read_slang -D SYNTHESIS -D FORMAL -D AWL_FORMAL_TRK --top awl_formal_trk -f rtl/awl.f awl_formal_check.sv awl_formal_trk.sv
-evict: read_slang -D SYNTHESIS -D FORMAL -D AWL_FORMAL_WB_EVICT -D AWL_FORMAL_EVICT_PROOF -G GROUP=-1 --top awl_formal_evict -f rtl/awl.f awl_formal_check.sv awl_formal_evict.sv
-evict_history: read_slang -D SYNTHESIS -D FORMAL -D AWL_FORMAL_EVICT_PROOF -G GROUP=1 --top awl_formal_evict -f rtl/awl.f awl_formal_check.sv awl_formal_evict.sv
-evict_stored: read_slang -D SYNTHESIS -D FORMAL -D AWL_FORMAL_EVICT_PROOF -G GROUP=2 --top awl_formal_evict -f rtl/awl.f awl_formal_check.sv awl_formal_evict.sv
-evict_p1: read_slang -D SYNTHESIS -D FORMAL -D AWL_FORMAL_EVICT_PROOF -G GROUP=3 --top awl_formal_evict -f rtl/awl.f awl_formal_check.sv awl_formal_evict.sv
-evict_p2: read_slang -D SYNTHESIS -D FORMAL -D AWL_FORMAL_EVICT_PROOF -G GROUP=4 --top awl_formal_evict -f rtl/awl.f awl_formal_check.sv awl_formal_evict.sv
-evict_p3: read_slang -D SYNTHESIS -D FORMAL -D AWL_FORMAL_EVICT_PROOF -G GROUP=5 --top awl_formal_evict -f rtl/awl.f awl_formal_check.sv awl_formal_evict.sv
-evict_p4: read_slang -D SYNTHESIS -D FORMAL -D AWL_FORMAL_EVICT_PROOF -G GROUP=6 --top awl_formal_evict -f rtl/awl.f awl_formal_check.sv awl_formal_evict.sv
-evict_p56: read_slang -D SYNTHESIS -D FORMAL -D AWL_FORMAL_EVICT_PROOF -G GROUP=7 --top awl_formal_evict -f rtl/awl.f awl_formal_check.sv awl_formal_evict.sv
-evict_match: read_slang -D SYNTHESIS -D FORMAL -D AWL_FORMAL_EVICT_PROOF -G GROUP=8 --top awl_formal_evict -f rtl/awl.f awl_formal_check.sv awl_formal_evict.sv
-evict_kill: read_slang -D SYNTHESIS -D FORMAL -D AWL_FORMAL_EVICT_PROOF -G GROUP=9 --top awl_formal_evict -f rtl/awl.f awl_formal_check.sv awl_formal_evict.sv
-evict_trk_way: read_slang -D SYNTHESIS -D FORMAL -D AWL_FORMAL_EVICT_PROOF -G GROUP=10 --top awl_formal_evict -f rtl/awl.f awl_formal_check.sv awl_formal_evict.sv
-evict_trk_seen: read_slang -D SYNTHESIS -D FORMAL -D AWL_FORMAL_EVICT_PROOF -G GROUP=11 --top awl_formal_evict -f rtl/awl.f awl_formal_check.sv awl_formal_evict.sv
-evict_reach: read_slang -D SYNTHESIS -D FORMAL -D AWL_FORMAL_EVICT_REACH --top awl_formal_evict -f rtl/awl.f awl_formal_check.sv awl_formal_evict.sv
-wb_harness: read_slang -D SYNTHESIS -D FORMAL -D AWL_FORMAL_WB_ENTRY --top awl_formal_wb -f rtl/awl.f awl_formal_check.sv awl_formal_wb.sv
+trk_property: read_slang -D SYNTHESIS -D FORMAL -D AWL_FORMAL_TRK --top awl_formal_trk -f rtl/awl.f awl_formal_check.sv awl_formal_env.sv awl_formal_trk.sv
+evict: read_slang -D SYNTHESIS -D FORMAL -D AWL_FORMAL_WB_EVICT -D AWL_FORMAL_EVICT_PROOF -G GROUP=-1 --top awl_formal_evict -f rtl/awl.f awl_formal_check.sv awl_formal_env.sv awl_formal_evict.sv
+evict_history: read_slang -D SYNTHESIS -D FORMAL -D AWL_FORMAL_EVICT_PROOF -G GROUP=1 --top awl_formal_evict -f rtl/awl.f awl_formal_check.sv awl_formal_env.sv awl_formal_evict.sv
+evict_stored: read_slang -D SYNTHESIS -D FORMAL -D AWL_FORMAL_EVICT_PROOF -G GROUP=2 --top awl_formal_evict -f rtl/awl.f awl_formal_check.sv awl_formal_env.sv awl_formal_evict.sv
+evict_p1: read_slang -D SYNTHESIS -D FORMAL -D AWL_FORMAL_EVICT_PROOF -G GROUP=3 --top awl_formal_evict -f rtl/awl.f awl_formal_check.sv awl_formal_env.sv awl_formal_evict.sv
+evict_p2: read_slang -D SYNTHESIS -D FORMAL -D AWL_FORMAL_EVICT_PROOF -G GROUP=4 --top awl_formal_evict -f rtl/awl.f awl_formal_check.sv awl_formal_env.sv awl_formal_evict.sv
+evict_p3: read_slang -D SYNTHESIS -D FORMAL -D AWL_FORMAL_EVICT_PROOF -G GROUP=5 --top awl_formal_evict -f rtl/awl.f awl_formal_check.sv awl_formal_env.sv awl_formal_evict.sv
+evict_p4: read_slang -D SYNTHESIS -D FORMAL -D AWL_FORMAL_EVICT_PROOF -G GROUP=6 --top awl_formal_evict -f rtl/awl.f awl_formal_check.sv awl_formal_env.sv awl_formal_evict.sv
+evict_p56: read_slang -D SYNTHESIS -D FORMAL -D AWL_FORMAL_EVICT_PROOF -G GROUP=7 --top awl_formal_evict -f rtl/awl.f awl_formal_check.sv awl_formal_env.sv awl_formal_evict.sv
+evict_match: read_slang -D SYNTHESIS -D FORMAL -D AWL_FORMAL_EVICT_PROOF -G GROUP=8 --top awl_formal_evict -f rtl/awl.f awl_formal_check.sv awl_formal_env.sv awl_formal_evict.sv
+evict_kill: read_slang -D SYNTHESIS -D FORMAL -D AWL_FORMAL_EVICT_PROOF -G GROUP=9 --top awl_formal_evict -f rtl/awl.f awl_formal_check.sv awl_formal_env.sv awl_formal_evict.sv
+evict_trk_way: read_slang -D SYNTHESIS -D FORMAL -D AWL_FORMAL_EVICT_PROOF -G GROUP=10 --top awl_formal_evict -f rtl/awl.f awl_formal_check.sv awl_formal_env.sv awl_formal_evict.sv
+evict_trk_seen: read_slang -D SYNTHESIS -D FORMAL -D AWL_FORMAL_EVICT_PROOF -G GROUP=11 --top awl_formal_evict -f rtl/awl.f awl_formal_check.sv awl_formal_env.sv awl_formal_evict.sv
+evict_reach: read_slang -D SYNTHESIS -D FORMAL -D AWL_FORMAL_EVICT_REACH --top awl_formal_evict -f rtl/awl.f awl_formal_check.sv awl_formal_env.sv awl_formal_evict.sv
+wb_harness: read_slang -D SYNTHESIS -D FORMAL -D AWL_FORMAL_WB_ENTRY --top awl_formal_wb -f rtl/awl.f awl_formal_check.sv awl_formal_env.sv awl_formal_wb.sv
 progress: read_slang -D SYNTHESIS -D FORMAL -D AWL_FORMAL_PROGRESS --top awl_formal_top -f rtl/awl.f awl_formal_check.sv awl_formal_top.sv
 progress_reach: read_slang -D SYNTHESIS -D FORMAL -D AWL_FORMAL_PROGRESS -D AWL_FORMAL_REACH --top awl_formal_top -f rtl/awl.f awl_formal_check.sv awl_formal_top.sv
 progress_meet: read_slang -D SYNTHESIS -D FORMAL -D AWL_FORMAL_PROGRESS -D AWL_FORMAL_MEET -G MAX_OUT=2 -G WATCH_BY=12 -G ACCEPT_BY=12 -G RSP_BOUND=24 --top awl_formal_top -f rtl/awl.f awl_formal_check.sv awl_formal_top.sv
@@ -84,6 +84,7 @@ aig: opt_clean
 [files]
 rtl
 formal/awl_formal_check.sv
+formal/awl_formal_env.sv
 formal/awl_formal_evict.sv
 formal/awl_formal_trk.sv
 formal/awl_formal_wb.sv

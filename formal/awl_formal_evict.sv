@@ -65,20 +65,6 @@ module awl_formal_evict
   localparam int STAGES = 4;  // P1 to P4, as the issue rule of the ingress counts them
   localparam int HISTORY = 6;  // P1 to P6
 
-  // RESET
-  // One reset cycle, then none. The harness is read by the formal tools only.
-  /* verilator lint_off PROCASSINIT */
-  logic started_r = 1'b0;
-  /* verilator lint_on PROCASSINIT */
-
-  always_ff @(posedge i_clk) begin
-    started_r <= 1'b1;
-  end
-
-  always_comb begin
-    assume (i_rst_n == started_r);
-  end
-
   // TAG PIPELINE
   logic                    init_done;
   logic    [TAG_BANKS-1:0] tag_bank_stall;
@@ -138,109 +124,45 @@ module awl_formal_evict
       .o_par_inexact     (),
       .o_commit          (commit)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
-  // CHECKER
-  awl_formal_check #(
+  // ENVIRONMENT
+  logic [HISTORY-1:0]                history_valid;
+  logic [HISTORY-1:0]                history_mt;
+  logic [HISTORY-1:0][   LINE_W-1:0] history_line;
+  logic [HISTORY-1:0][SET_IDX_W-1:0] history_set;
+
+  awl_formal_env #(
       .SETS      (SETS),
       .WAYS      (WAYS),
       .TRACKERS  (TRACKERS),
-      .WB_ENTRIES(WB_ENTRIES)
-  ) u_check (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_commit     (commit),
-      .i_trk_free   (trk_free),
-      .i_wb_free    ('1),
-      .i_awvalid    (1'b0),
-      .i_awready    (1'b0),
-      .i_awid       ('0),
-      .i_awaddr     ('0),
-      .i_wvalid     (1'b0),
-      .i_wready     (1'b0),
-      .i_wlast      (1'b0),
-      .i_bvalid     (1'b0),
-      .i_bready     (1'b0),
-      .i_bid        ('0),
-      .i_watch_core (1'b0),
-      .i_watch_stash(1'b0),
-      .i_creq_valid (1'b0),
-      .i_creq_ready (1'b0),
-      .i_creq_opcode('0),
-      .i_creq_src   ('0),
-      .i_creq_tag   ('0),
-      .i_crsp_valid (1'b0),
-      .i_crsp_ready (1'b0),
-      .i_crsp_src   ('0),
-      .i_crsp_tag   ('0),
-      .i_crsp_last  (1'b0),
-      .i_ccmp_valid (1'b0),
-      .i_ccmp_ready (1'b0),
-      .i_ccmp_src   ('0),
-      .i_ccmp_tag   ('0),
-      .i_sreq_valid (1'b0),
-      .i_sreq_ready (1'b0),
-      .i_sreq_src   ('0),
-      .i_sreq_tag   ('0),
-      .i_scmp_valid (1'b0),
-      .i_scmp_ready (1'b0),
-      .i_scmp_src   ('0),
-      .i_scmp_tag   ('0)
+      .WB_ENTRIES(WB_ENTRIES),
+      .HISTORY   (HISTORY)
+  ) u_env (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_issue_valid   (i_issue_valid),
+      .i_issue_op      (i_issue_op),
+      .i_init_done     (init_done),
+      .i_tag_bank_stall(tag_bank_stall),
+      .o_history_valid (history_valid),
+      .o_history_mt    (history_mt),
+      .o_history_line  (history_line),
+      .o_history_set   (history_set),
+      .i_commit        (commit),
+      .i_trk_free      (trk_free),
+      .i_wb_free       ('1),
+      .i_awvalid       (1'b0),
+      .i_awready       (1'b0),
+      .i_awid          ('0),
+      .i_awaddr        ('0),
+      .i_wvalid        (1'b0),
+      .i_wready        (1'b0),
+      .i_wlast         (1'b0),
+      .i_bvalid        (1'b0),
+      .i_bready        (1'b0),
+      .i_bid           ('0)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // ISSUE HISTORY
-  // The operations issued in the last six cycles, P1 to P6
-  logic                                issue_mt;
-  logic [SET_IDX_W-1:0]                issue_set;
-  logic [  HISTORY-1:0]                history_valid_r;
-  logic [  HISTORY-1:0]                history_mt_r;
-  logic [  HISTORY-1:0][   LINE_W-1:0] history_line_r;
-  logic [  HISTORY-1:0][SET_IDX_W-1:0] history_set_r;
-
-  assign issue_mt  = (i_issue_op.cls == CLS_MT);
-  assign issue_set = SET_IDX_W'(i_issue_op.line[SET_W-1:0]);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      history_valid_r <= '0;
-      history_mt_r    <= '0;
-    end else begin
-      history_valid_r <= {history_valid_r[HISTORY-2:0], i_issue_valid};
-      history_mt_r    <= {history_mt_r[HISTORY-2:0], issue_mt};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    history_line_r <= {history_line_r[HISTORY-2:0], i_issue_op.line};
-    history_set_r  <= {history_set_r[HISTORY-2:0], issue_set};
-  end
-
-  // ISSUE RULES OF THE INGRESS
-  // The same rules are asserted by awl_ingress (p_issue_bank_open, p_one_op_per_line) and
-  // awl_tagpipe (p_issue_after_init, p_way_in_range, p_issue_op_legal).
-  logic [STAGES-1:0] line_clash;
-
-  always_comb begin
-    for (int s = 0; s < STAGES; s++) begin
-      line_clash[s] = history_valid_r[s] && !history_mt_r[s] &&
-          (history_line_r[s] == i_issue_op.line);
-    end
-  end
-
-  always_comb begin
-    if (i_issue_valid) begin
-      assume (init_done);
-      assume (!tag_bank_stall[tag_bank_of(issue_set, SET_W)]);
-      assume (issue_mt || (line_clash == '0));
-      assume (issue_mt == (i_issue_op.op inside {OP_CLEAN, OP_INVALIDATE}));
-      assume ((i_issue_op.cls == CLS_IN) == (i_issue_op.op == OP_FILL_ERR));
-      assume (i_issue_op.op inside {OP_READ, OP_WRITE_FULL, OP_WRITE_PART, OP_CLEAN,
-                                    OP_INVALIDATE, OP_FILL_ERR});
-      if (i_issue_op.op inside {OP_CLEAN, OP_INVALIDATE, OP_FILL_ERR}) begin
-        assume (32'(i_issue_op.way) < WAYS);
-      end
-    end
-  end
 
   // TRACKER RECORD
   // A tracker opens with the commit that allocates it and may close in any later cycle, unless
@@ -376,18 +298,18 @@ module awl_formal_evict
   };
 
   always_comb begin
-    history_kept = (history_valid_r[STAGES-1:0] == stage_valid) &&
-        (history_valid_r[STAGES] == u_tagpipe.win_valid_r[1]) &&
+    history_kept = (history_valid[STAGES-1:0] == stage_valid) &&
+        (history_valid[STAGES] == u_tagpipe.win_valid_r[1]) &&
         (u_tagpipe.win_valid_r[0] == u_tagpipe.p4_valid_r);
     for (int h = 0; h < HISTORY; h++) begin
-      if (history_valid_r[h] && (history_set_r[h] != SET_IDX_W'(history_line_r[h][SET_W-1:0]))) begin
+      if (history_valid[h] && (history_set[h] != SET_IDX_W'(history_line[h][SET_W-1:0]))) begin
         history_kept = 1'b0;
       end
     end
     for (int h = 0; h < STAGES; h++) begin
-      if (history_valid_r[h] && ((history_line_r[h] != stage_op[h].line) ||
-                                 (history_mt_r[h] != (stage_op[h].cls == CLS_MT)) ||
-                                 (history_set_r[h] != stage_set[h]) ||
+      if (history_valid[h] && ((history_line[h] != stage_op[h].line) ||
+                                 (history_mt[h] != (stage_op[h].cls == CLS_MT)) ||
+                                 (history_set[h] != stage_set[h]) ||
                                  ((stage_op[h].cls == CLS_MT) !=
                                   (stage_op[h].op inside {OP_CLEAN, OP_INVALIDATE})) ||
                                  ((stage_op[h].cls == CLS_IN) != (stage_op[h].op == OP_FILL_ERR)) ||
@@ -399,20 +321,20 @@ module awl_formal_evict
         history_kept = 1'b0;
       end
     end
-    if (history_valid_r[STAGES-1] && (u_tagpipe.win_set_r[0] != history_set_r[STAGES-1])) begin
+    if (history_valid[STAGES-1] && (u_tagpipe.win_set_r[0] != history_set[STAGES-1])) begin
       history_kept = 1'b0;
     end
-    if (history_valid_r[STAGES] && (u_tagpipe.win_set_r[1] != history_set_r[STAGES])) begin
+    if (history_valid[STAGES] && (u_tagpipe.win_set_r[1] != history_set[STAGES])) begin
       history_kept = 1'b0;
     end
     if (commit.valid && (!commit.ret || commit.par_repair) &&
-        (commit.set != history_set_r[STAGES-1])) begin
+        (commit.set != history_set[STAGES-1])) begin
       history_kept = 1'b0;
     end
     if (commit_live && ((commit.trk_alloc && (commit.op.op != OP_READ)) ||
                         (commit.hit && !(commit.op.op inside {OP_READ, OP_WRITE_FULL,
                                                               OP_WRITE_PART})) ||
-                        (u_check.write_op && !(commit.op.op inside {OP_WRITE_FULL,
+                        (u_env.u_check.write_op && !(commit.op.op inside {OP_WRITE_FULL,
                                                                     OP_WRITE_PART})))) begin
       history_kept = 1'b0;
     end
@@ -422,8 +344,8 @@ module awl_formal_evict
     history_distinct = 1'b1;
     for (int a = 0; a < HISTORY; a++) begin
       for (int b = a + 1; b < HISTORY; b++) begin
-        if ((b - a < STAGES) && history_valid_r[a] && !history_mt_r[a] && history_valid_r[b] &&
-            !history_mt_r[b] && (history_line_r[a] == history_line_r[b])) begin
+        if ((b - a < STAGES) && history_valid[a] && !history_mt[a] && history_valid[b] &&
+            !history_mt[b] && (history_line[a] == history_line[b])) begin
           history_distinct = 1'b0;
         end
       end
@@ -434,9 +356,9 @@ module awl_formal_evict
   logic eq_kept;
 
   assign eq_kept = u_tagpipe.p3_eq_r == (u_tagpipe.p3_valid_r ? {
-      history_valid_r[5] && (history_set_r[5] == u_tagpipe.p3_set_r),
-      history_valid_r[4] && (history_set_r[4] == u_tagpipe.p3_set_r),
-      history_valid_r[3] && (history_set_r[3] == u_tagpipe.p3_set_r)
+      history_valid[5] && (history_set[5] == u_tagpipe.p3_set_r),
+      history_valid[4] && (history_set[4] == u_tagpipe.p3_set_r),
+      history_valid[3] && (history_set[3] == u_tagpipe.p3_set_r)
   } : 3'b000);
 
   // WHERE THE TAG ROWS LIVE
@@ -497,9 +419,9 @@ module awl_formal_evict
   always_comb begin
     for (int s = 0; s < SETS; s++) begin
       for (int w = 0; w < WAYS; w++) begin
-        shadow_valid[s][w] = u_check.cell_valid_r[s*WAYS+w];
-        shadow_dirty[s][w] = u_check.cell_dirty_r[s*WAYS+w];
-        shadow_line[s][w]  = u_check.cell_line_r[s*WAYS+w];
+        shadow_valid[s][w] = u_env.u_check.cell_valid_r[s*WAYS+w];
+        shadow_dirty[s][w] = u_env.u_check.cell_dirty_r[s*WAYS+w];
+        shadow_line[s][w]  = u_env.u_check.cell_line_r[s*WAYS+w];
       end
     end
   end
@@ -524,9 +446,9 @@ module awl_formal_evict
   always_ff @(posedge i_clk) begin
     p5_cell_set_r  <= cell_set;
     p5_cell_way_r  <= cell_way;
-    p5_old_valid_r <= u_check.old_valid;
-    p5_old_dirty_r <= u_check.old_dirty;
-    p5_old_line_r  <= u_check.old_line;
+    p5_old_valid_r <= u_env.u_check.old_valid;
+    p5_old_dirty_r <= u_env.u_check.old_dirty;
+    p5_old_line_r  <= u_env.u_check.old_line;
     p6_cell_set_r  <= p5_cell_set_r;
     p6_cell_way_r  <= p5_cell_way_r;
     p6_old_valid_r <= p5_old_valid_r;
@@ -558,13 +480,13 @@ module awl_formal_evict
         after_valid[cell_set][cell_way] = 1'b0;
         after_dirty[cell_set][cell_way] = 1'b0;
       end
-      if (u_check.clean_only) begin
+      if (u_env.u_check.clean_only) begin
         after_dirty[cell_set][cell_way] = 1'b0;
       end
-      if (commit_live && commit.hit && u_check.write_op) begin
+      if (commit_live && commit.hit && u_env.u_check.write_op) begin
         after_dirty[cell_set][cell_way] = 1'b1;
       end
-      if (u_check.install) begin
+      if (u_env.u_check.install) begin
         after_valid[cell_set][cell_way] = 1'b1;
         after_dirty[cell_set][cell_way] = commit.bank_wr_full;
         after_line[cell_set][cell_way]  = commit.op.line;
@@ -653,18 +575,18 @@ module awl_formal_evict
   logic [ROW_W-1:0] p3_row;
 
   assign init_busy = u_tagpipe.init_busy_r;
-  assign init_quiet = !init_busy || ((shadow_valid == '0) && (history_valid_r == '0) &&
+  assign init_quiet = !init_busy || ((shadow_valid == '0) && (history_valid == '0) &&
                                      (u_tagpipe.o_tag_bank_busy == '0));
 
   // The walk writes the row held in P4, which stays invalid until the walk ends.
   assign init_row_kept = !init_busy || row_agrees(u_tagpipe.p4_row_r, '0, '0, '0, '0);
 
-  assign p1_set = history_set_r[0][SET_W-1:0];
-  assign p2_set = history_set_r[1][SET_W-1:0];
-  assign p3_set = history_set_r[2][SET_W-1:0];
-  assign p4_set = history_set_r[3][SET_W-1:0];
-  assign p5_set = history_set_r[4][SET_W-1:0];
-  assign p6_set = history_set_r[5][SET_W-1:0];
+  assign p1_set = history_set[0][SET_W-1:0];
+  assign p2_set = history_set[1][SET_W-1:0];
+  assign p3_set = history_set[2][SET_W-1:0];
+  assign p4_set = history_set[3][SET_W-1:0];
+  assign p5_set = history_set[4][SET_W-1:0];
+  assign p6_set = history_set[5][SET_W-1:0];
   assign p3_row = u_tagpipe.u_decide.fwd_row;
 
   always_comb begin
@@ -677,27 +599,27 @@ module awl_formal_evict
   // P1 sees every commit so far. P2 sees every commit before the one in P5. P3 forwards the
   // newest row and P4 holds the row after its own commit. The entries of P5 and P6 hold the state
   // and the changed tag of the row after their own commits.
-  assign p1_kept = !history_valid_r[0] || row_agrees(
+  assign p1_kept = !history_valid[0] || row_agrees(
       p1_bank_row[u_tagpipe.p1_bank_r],
       p1_set,
       shadow_valid[p1_set],
       shadow_dirty[p1_set],
       shadow_line[p1_set]
   );
-  assign p2_kept = !history_valid_r[1] || row_agrees(
+  assign p2_kept = !history_valid[1] || row_agrees(
       u_tagpipe.p2_row, p2_set, before_valid[p2_set], before_dirty[p2_set], before_line[p2_set]
   );
-  assign p3_kept = !history_valid_r[2] || row_agrees(
+  assign p3_kept = !history_valid[2] || row_agrees(
       p3_row, p3_set, after_valid[p3_set], after_dirty[p3_set], after_line[p3_set]
   );
-  assign p4_kept = !history_valid_r[3] || row_agrees(
+  assign p4_kept = !history_valid[3] || row_agrees(
       u_tagpipe.p4_row_r, p4_set, after_valid[p4_set], after_dirty[p4_set], after_line[p4_set]
   );
   // A row that is not written leaves the shadow as it was.
-  assign p4_same_kept = !history_valid_r[3] || u_tagpipe.p4_changed_r || row_agrees(
+  assign p4_same_kept = !history_valid[3] || u_tagpipe.p4_changed_r || row_agrees(
       u_tagpipe.p4_row_r, p4_set, shadow_valid[p4_set], shadow_dirty[p4_set], shadow_line[p4_set]
   );
-  assign p4_tag_kept = !history_valid_r[3] || entry_agrees(
+  assign p4_tag_kept = !history_valid[3] || entry_agrees(
       u_tagpipe.win_state[0],
       u_tagpipe.win_tag_set_r[0],
       u_tagpipe.win_tag_way_r[0][WAY_W-1:0],
@@ -707,7 +629,7 @@ module awl_formal_evict
       after_dirty[p4_set],
       after_line[p4_set]
   );
-  assign p5_kept = !history_valid_r[4] || entry_agrees(
+  assign p5_kept = !history_valid[4] || entry_agrees(
       u_tagpipe.win_state[1],
       u_tagpipe.win_tag_set_r[1],
       u_tagpipe.win_tag_way_r[1][WAY_W-1:0],
@@ -717,7 +639,7 @@ module awl_formal_evict
       shadow_dirty[p5_set],
       shadow_line[p5_set]
   );
-  assign p6_kept = !history_valid_r[5] || entry_agrees(
+  assign p6_kept = !history_valid[5] || entry_agrees(
       u_tagpipe.win_state[2],
       u_tagpipe.win_tag_set_r[2],
       u_tagpipe.win_tag_way_r[2][WAY_W-1:0],
@@ -739,25 +661,25 @@ module awl_formal_evict
 
   always_comb begin
     for (int k = 0; k < HIST; k++) begin
-      tag_kill_kept[k] = !history_valid_r[STAGES-1+k] ||
+      tag_kill_kept[k] = !history_valid[STAGES-1+k] ||
           (u_tagpipe.win_kill_r[k] == (u_tagpipe.win_tag_set_r[k] ?
                                        WAYS'(1) << u_tagpipe.win_tag_way_r[k][WAY_W-1:0] : WAYS'(0)));
     end
   end
 
-  assign p5_kill_kept = !history_valid_r[4] || ((ways_replaced(
+  assign p5_kill_kept = !history_valid[4] || ((ways_replaced(
       before_valid[p5_set], before_line[p5_set], shadow_valid[p5_set], shadow_line[p5_set]
   ) & ~u_tagpipe.win_kill_r[1]) == '0);
-  assign p6_kill_kept = !history_valid_r[5] || ((ways_replaced(
+  assign p6_kill_kept = !history_valid[5] || ((ways_replaced(
       older_valid[p6_set], older_line[p6_set], before_valid[p6_set], before_line[p6_set]
   ) & ~u_tagpipe.win_kill_r[2]) == '0);
 
   always_comb begin
     for (int w = 0; w < WAYS; w++) begin
-      p4_kill_kept[w] = !history_valid_r[3] || u_tagpipe.win_kill_r[0][w] ||
+      p4_kill_kept[w] = !history_valid[3] || u_tagpipe.win_kill_r[0][w] ||
           ((after_valid[p4_set][w] == shadow_valid[p4_set][w]) &&
            (!after_valid[p4_set][w] || (after_line[p4_set][w] == shadow_line[p4_set][w])));
-      p3_match_kept[w] = !history_valid_r[2] || !u_tagpipe.p3_match_r[w] ||
+      p3_match_kept[w] = !history_valid[2] || !u_tagpipe.p3_match_r[w] ||
           u_tagpipe.u_decide.kill[w] || !p3_row[w*ENTRY_W+VALID_BIT] ||
           (p3_row[w*ENTRY_W+ENTRY_W-1-:TAG_W] == u_tagpipe.p3_op_r.line[LINE_W-1:SET_W]);
     end
@@ -793,24 +715,24 @@ module awl_formal_evict
                                     (shadow_line[trk_cell_set[t]][trk_cell_way[t]] ==
                                      trk_line_r[t]))))));
       trk_err_kept[t] = !trk_err_r[t] || (trk_open_r[t] && trk_has_way_r[t]);
-      trk_p2_line_seen[t] = !(history_valid_r[1] && !history_mt_r[1] && trk_open_r[t] &&
-                              (trk_line_r[t] == history_line_r[1])) || lk_need_hit_r;
-      trk_p2_way_seen[t] = !(history_valid_r[1] && trk_open_r[t] && trk_has_way_r[t] &&
-                             (trk_set_r[t] == history_set_r[1])) ||
+      trk_p2_line_seen[t] = !(history_valid[1] && !history_mt[1] && trk_open_r[t] &&
+                              (trk_line_r[t] == history_line[1])) || lk_need_hit_r;
+      trk_p2_way_seen[t] = !(history_valid[1] && trk_open_r[t] && trk_has_way_r[t] &&
+                             (trk_set_r[t] == history_set[1])) ||
           lk_need_held_r[trk_way_r[t]] ||
-          (history_valid_r[4] && (history_set_r[4] == history_set_r[1]) &&
+          (history_valid[4] && (history_set[4] == history_set[1]) &&
            u_tagpipe.win_held_r[1] && (u_tagpipe.win_alloc_way_r[1] == trk_way_r[t]));
-      trk_p3_line_seen[t] = !(history_valid_r[2] && !history_mt_r[2] && trk_open_r[t] &&
-                              (trk_line_r[t] == history_line_r[2])) || u_tagpipe.p3_trk_hit_r;
-      trk_p3_way_seen[t] = !(history_valid_r[2] && trk_open_r[t] && trk_has_way_r[t] &&
-                             (trk_set_r[t] == history_set_r[2])) || p3_held[trk_cell_way[t]];
+      trk_p3_line_seen[t] = !(history_valid[2] && !history_mt[2] && trk_open_r[t] &&
+                              (trk_line_r[t] == history_line[2])) || u_tagpipe.p3_trk_hit_r;
+      trk_p3_way_seen[t] = !(history_valid[2] && trk_open_r[t] && trk_has_way_r[t] &&
+                             (trk_set_r[t] == history_set[2])) || p3_held[trk_cell_way[t]];
     end
   end
 
   // The window entry of P4 matches its commit.
   logic window_p4_kept;
 
-  assign window_p4_kept = !history_valid_r[3] ||
+  assign window_p4_kept = !history_valid[3] ||
       ((u_tagpipe.win_held_r[0] == (commit_live && commit.trk_alloc && commit.trk_has_way)) &&
        (!u_tagpipe.win_held_r[0] || (u_tagpipe.win_alloc_way_r[0] == commit.way)));
 
@@ -819,7 +741,7 @@ module awl_formal_evict
 
   always_comb begin
     for (int s = 0; s < STAGES; s++) begin
-      in_kept[s] = !history_valid_r[s] || (stage_op[s].op != OP_FILL_ERR) ||
+      in_kept[s] = !history_valid[s] || (stage_op[s].op != OP_FILL_ERR) ||
           ((32'(stage_op[s].trk) < TRACKERS) && trk_err_r[stage_op[s].trk[PICK_W-1:0]] &&
            (stage_op[s].line == trk_line_r[stage_op[s].trk[PICK_W-1:0]]) &&
            (stage_op[s].way == trk_way_r[stage_op[s].trk[PICK_W-1:0]]));
@@ -926,7 +848,7 @@ module awl_formal_evict
   // Expected to fail: a dirty line is evicted into a write-back entry.
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
-      a_reach_dirty_evict : assert (!(u_check.evict_dirty && u_check.evict_written));
+      a_reach_dirty_evict : assert (!(u_env.u_check.evict_dirty && u_env.u_check.evict_written));
     end
   end
 `endif

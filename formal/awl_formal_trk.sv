@@ -52,20 +52,6 @@ module awl_formal_trk
 
   localparam int STAGES = 4;  // P1 to P4, as the issue rule of the ingress counts them
 
-  // RESET
-  // One reset cycle, then none. The harness is read by the formal tools only.
-  /* verilator lint_off PROCASSINIT */
-  logic started_r = 1'b0;
-  /* verilator lint_on PROCASSINIT */
-
-  always_ff @(posedge i_clk) begin
-    started_r <= 1'b1;
-  end
-
-  always_comb begin
-    assume (i_rst_n == started_r);
-  end
-
   // TAG PIPELINE
   logic                     init_done;
   logic     [TAG_BANKS-1:0] tag_bank_stall;
@@ -174,102 +160,43 @@ module awl_formal_trk
       .o_rd_err_line      ()
   );
 
-  // CHECKER
-  awl_formal_check #(
+  // ENVIRONMENT
+  logic [STAGES-1:0]             history_valid;
+  logic [STAGES-1:0]             history_mt;
+  logic [STAGES-1:0][LINE_W-1:0] history_line;
+
+  awl_formal_env #(
       .SETS      (SETS),
       .WAYS      (WAYS),
       .TRACKERS  (TRACKERS),
-      .WB_ENTRIES(WB_ENTRIES)
-  ) u_check (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_commit     (commit),
-      .i_trk_free   (trk_free),
-      .i_wb_free    ('1),
-      .i_awvalid    (1'b0),
-      .i_awready    (1'b0),
-      .i_awid       ('0),
-      .i_awaddr     ('0),
-      .i_wvalid     (1'b0),
-      .i_wready     (1'b0),
-      .i_wlast      (1'b0),
-      .i_bvalid     (1'b0),
-      .i_bready     (1'b0),
-      .i_bid        ('0),
-      .i_watch_core (1'b0),
-      .i_watch_stash(1'b0),
-      .i_creq_valid (1'b0),
-      .i_creq_ready (1'b0),
-      .i_creq_opcode('0),
-      .i_creq_src   ('0),
-      .i_creq_tag   ('0),
-      .i_crsp_valid (1'b0),
-      .i_crsp_ready (1'b0),
-      .i_crsp_src   ('0),
-      .i_crsp_tag   ('0),
-      .i_crsp_last  (1'b0),
-      .i_ccmp_valid (1'b0),
-      .i_ccmp_ready (1'b0),
-      .i_ccmp_src   ('0),
-      .i_ccmp_tag   ('0),
-      .i_sreq_valid (1'b0),
-      .i_sreq_ready (1'b0),
-      .i_sreq_src   ('0),
-      .i_sreq_tag   ('0),
-      .i_scmp_valid (1'b0),
-      .i_scmp_ready (1'b0),
-      .i_scmp_src   ('0),
-      .i_scmp_tag   ('0)
+      .WB_ENTRIES(WB_ENTRIES),
+      .HISTORY   (STAGES)
+  ) u_env (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_issue_valid   (i_issue_valid),
+      .i_issue_op      (i_issue_op),
+      .i_init_done     (init_done),
+      .i_tag_bank_stall(tag_bank_stall),
+      .o_history_valid (history_valid),
+      .o_history_mt    (history_mt),
+      .o_history_line  (history_line),
+      .o_history_set   (),
+      .i_commit        (commit),
+      .i_trk_free      (trk_free),
+      .i_wb_free       ('1),
+      .i_awvalid       (1'b0),
+      .i_awready       (1'b0),
+      .i_awid          ('0),
+      .i_awaddr        ('0),
+      .i_wvalid        (1'b0),
+      .i_wready        (1'b0),
+      .i_wlast         (1'b0),
+      .i_bvalid        (1'b0),
+      .i_bready        (1'b0),
+      .i_bid           ('0)
   );
   /* verilator lint_on PINCONNECTEMPTY */
-
-  // ISSUE RULES OF THE INGRESS
-  // The same rules are asserted by awl_ingress (p_issue_bank_open, p_one_op_per_line) and
-  // awl_tagpipe (p_issue_after_init, p_way_in_range, p_issue_op_legal).
-  logic                             issue_mt;
-  logic [   STAGES-1:0]             stage_valid_r;
-  logic [   STAGES-1:0]             stage_mt_r;
-  logic [   STAGES-1:0][LINE_W-1:0] stage_line_r;
-  logic [   STAGES-1:0]             line_clash;
-  logic [SET_IDX_W-1:0]             issue_set;
-
-  assign issue_mt  = (i_issue_op.cls == CLS_MT);
-  assign issue_set = SET_IDX_W'(i_issue_op.line[$clog2(SETS)-1:0]);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stage_valid_r <= '0;
-      stage_mt_r    <= '0;
-    end else begin
-      stage_valid_r <= {stage_valid_r[STAGES-2:0], i_issue_valid};
-      stage_mt_r    <= {stage_mt_r[STAGES-2:0], issue_mt};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    stage_line_r <= {stage_line_r[STAGES-2:0], i_issue_op.line};
-  end
-
-  always_comb begin
-    for (int s = 0; s < STAGES; s++) begin
-      line_clash[s] = stage_valid_r[s] && !stage_mt_r[s] && (stage_line_r[s] == i_issue_op.line);
-    end
-  end
-
-  always_comb begin
-    if (i_issue_valid) begin
-      assume (init_done);
-      assume (!tag_bank_stall[tag_bank_of(issue_set, $clog2(SETS))]);
-      assume (issue_mt || (line_clash == '0));
-      assume (issue_mt == (i_issue_op.op inside {OP_CLEAN, OP_INVALIDATE}));
-      assume ((i_issue_op.cls == CLS_IN) == (i_issue_op.op == OP_FILL_ERR));
-      assume (i_issue_op.op inside {OP_READ, OP_WRITE_FULL, OP_WRITE_PART, OP_CLEAN,
-                                    OP_INVALIDATE, OP_FILL_ERR});
-      if (i_issue_op.op inside {OP_CLEAN, OP_INVALIDATE, OP_FILL_ERR}) begin
-        assume (32'(i_issue_op.way) < WAYS);
-      end
-    end
-  end
 
   // INTERNAL OPERATIONS
   // The ingress keeps the invalidate of a failed fill from the tracker's request until it commits,
@@ -348,8 +275,8 @@ module awl_formal_trk
   always_comb begin
     search_kept = 1'b1;
     for (int t = 0; t < TRACKERS; t++) begin
-      if (stage_valid_r[1] && !stage_mt_r[1] && !trk_free[t] &&
-          (u_check.trk_line_r[t] == stage_line_r[1]) && !lk_trk_hit) begin
+      if (history_valid[1] && !history_mt[1] && !trk_free[t] &&
+          (u_env.u_check.trk_line_r[t] == history_line[1]) && !lk_trk_hit) begin
         search_kept = 1'b0;
       end
     end
@@ -360,24 +287,24 @@ module awl_formal_trk
     history_distinct = 1'b1;
     for (int a = 0; a < STAGES; a++) begin
       for (int b = a + 1; b < STAGES; b++) begin
-        if (stage_valid_r[a] && !stage_mt_r[a] && stage_valid_r[b] && !stage_mt_r[b] &&
-            (stage_line_r[a] == stage_line_r[b])) begin
+        if (history_valid[a] && !history_mt[a] && history_valid[b] && !history_mt[b] &&
+            (history_line[a] == history_line[b])) begin
           history_distinct = 1'b0;
         end
       end
     end
   end
 
-  assign history_kept = (stage_valid_r[0] == lk_valid) &&
-      (!lk_valid || (stage_line_r[0] == lk_line)) &&
-      (stage_valid_r[STAGES-1] == commit.valid) &&
-      (!commit.valid || ((stage_line_r[STAGES-1] == commit.op.line) &&
-                         (stage_mt_r[STAGES-1] == (commit.op.cls == CLS_MT)) &&
+  assign history_kept = (history_valid[0] == lk_valid) &&
+      (!lk_valid || (history_line[0] == lk_line)) &&
+      (history_valid[STAGES-1] == commit.valid) &&
+      (!commit.valid || ((history_line[STAGES-1] == commit.op.line) &&
+                         (history_mt[STAGES-1] == (commit.op.cls == CLS_MT)) &&
                          ((commit.op.cls == CLS_MT) == (commit.op.op inside {OP_CLEAN, OP_INVALIDATE}))));
 
   always_comb begin
     for (int t = 0; t < TRACKERS; t++) begin
-      line_kept[t] = trk_free[t] || (u_check.trk_line_r[t] == u_trk.line_r[t]);
+      line_kept[t] = trk_free[t] || (u_env.u_check.trk_line_r[t] == u_trk.line_r[t]);
       in_kept[t] = (in_held_r[t] == (u_trk.state_r[t] == TRK_ERR_WAIT)) &&
           (!in_held_r[t] || ((in_op_r[t].op == OP_FILL_ERR) && (in_op_r[t].cls == CLS_IN) &&
                              (in_op_r[t].trk == TRK_IDX_W'(t)) &&

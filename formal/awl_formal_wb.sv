@@ -30,20 +30,6 @@ module awl_formal_wb
   localparam int QUEUE_W = $clog2(WB_ENTRIES + 1);
   localparam int BEATS_IN_FLIGHT = 4;  // W output, two skid slots and the line store read
 
-  // RESET
-  // One reset cycle, then none. The harness is read by the formal tools only.
-  /* verilator lint_off PROCASSINIT */
-  logic started_r = 1'b0;
-  /* verilator lint_on PROCASSINIT */
-
-  always_ff @(posedge i_clk) begin
-    started_r <= 1'b1;
-  end
-
-  always_comb begin
-    assume (i_rst_n == started_r);
-  end
-
   // WRITE-BACK ENTRIES
   logic [WB_ENTRIES-1:0]             wb_free;
   logic [    MAX_WB-1:0]             wb_busy;
@@ -170,52 +156,37 @@ module awl_formal_wb
       .o_b_err          (b_err)
   );
 
-  // CHECKER
-  awl_formal_check #(
+  // ENVIRONMENT
+  // The entries are driven by free commits, so the issue port is idle.
+  awl_formal_env #(
       .SETS      (4),
       .WAYS      (4),
       .TRACKERS  (TRACKERS),
       .WB_ENTRIES(WB_ENTRIES)
-  ) u_check (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_commit     (i_commit),
-      .i_trk_free   ('1),
-      .i_wb_free    (wb_free),
-      .i_awvalid    (awvalid),
-      .i_awready    (i_axi_awready),
-      .i_awid       (awid),
-      .i_awaddr     (awaddr),
-      .i_wvalid     (wvalid),
-      .i_wready     (i_axi_wready),
-      .i_wlast      (wlast),
-      .i_bvalid     (i_axi_bvalid),
-      .i_bready     (bready),
-      .i_bid        (i_axi_bid),
-      .i_watch_core (1'b0),
-      .i_watch_stash(1'b0),
-      .i_creq_valid (1'b0),
-      .i_creq_ready (1'b0),
-      .i_creq_opcode('0),
-      .i_creq_src   ('0),
-      .i_creq_tag   ('0),
-      .i_crsp_valid (1'b0),
-      .i_crsp_ready (1'b0),
-      .i_crsp_src   ('0),
-      .i_crsp_tag   ('0),
-      .i_crsp_last  (1'b0),
-      .i_ccmp_valid (1'b0),
-      .i_ccmp_ready (1'b0),
-      .i_ccmp_src   ('0),
-      .i_ccmp_tag   ('0),
-      .i_sreq_valid (1'b0),
-      .i_sreq_ready (1'b0),
-      .i_sreq_src   ('0),
-      .i_sreq_tag   ('0),
-      .i_scmp_valid (1'b0),
-      .i_scmp_ready (1'b0),
-      .i_scmp_src   ('0),
-      .i_scmp_tag   ('0)
+  ) u_env (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_issue_valid   (1'b0),
+      .i_issue_op      ('0),
+      .i_init_done     (1'b1),
+      .i_tag_bank_stall('0),
+      .o_history_valid (),
+      .o_history_mt    (),
+      .o_history_line  (),
+      .o_history_set   (),
+      .i_commit        (i_commit),
+      .i_trk_free      ('1),
+      .i_wb_free       (wb_free),
+      .i_awvalid       (awvalid),
+      .i_awready       (i_axi_awready),
+      .i_awid          (awid),
+      .i_awaddr        (awaddr),
+      .i_wvalid        (wvalid),
+      .i_wready        (i_axi_wready),
+      .i_wlast         (wlast),
+      .i_bvalid        (i_axi_bvalid),
+      .i_bready        (bready),
+      .i_bid           (i_axi_bid)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -293,7 +264,7 @@ module awl_formal_wb
       b_owed_r <= '0;
     end else begin
       for (int e = 0; e < WB_ENTRIES; e++) begin
-        if (w_done && (u_check.w_entry == ENTRY_W'(e))) begin
+        if (w_done && (u_env.u_check.w_entry == ENTRY_W'(e))) begin
           b_owed_r[e] <= 1'b1;
         end else if (b_take && (i_axi_bid == AXI_ID_W'(e))) begin
           b_owed_r[e] <= 1'b0;
@@ -315,7 +286,7 @@ module awl_formal_wb
   logic w_data_owed;
 
   assign w_fire = wvalid && i_axi_wready;
-  assign w_data_owed = (wdata == BEAT_W'({u_check.w_entry, u_check.w_beat_r}));
+  assign w_data_owed = (wdata == BEAT_W'({u_env.u_check.w_entry, u_env.u_check.w_beat_r}));
 
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
@@ -404,15 +375,15 @@ module awl_formal_wb
   // W order FIFO, in the same order.
   always_comb begin
     beats_in_flight = 3'(u_axi.w_valid_r) + 3'(u_axi.u_w_skid.count_r) + 3'(u_axi.ls_pend_r);
-    next_read_pos = 4'(u_check.w_beat_r) + 4'(beats_in_flight);
+    next_read_pos = 4'(u_env.u_check.w_beat_r) + 4'(beats_in_flight);
     popped = QUEUE_W'((next_read_pos - 4'(u_axi.ls_beat_r)) >> 1);
     in_w_queue = '0;
-    w_order_ok      = (u_check.w_count_r <= QUEUE_W'(WB_ENTRIES)) &&
+    w_order_ok      = (u_env.u_check.w_count_r <= QUEUE_W'(WB_ENTRIES)) &&
         (u_axi.u_w_order.count_r <= QUEUE_W'(WB_ENTRIES)) &&
         (u_axi.u_w_order.write_ptr_r ==
          ENTRY_W'(u_axi.u_w_order.read_ptr_r + u_axi.u_w_order.count_r)) &&
         (next_read_pos[0] == u_axi.ls_beat_r) &&
-        (32'(popped) + 32'(u_axi.u_w_order.count_r) == 32'(u_check.w_count_r)) &&
+        (32'(popped) + 32'(u_axi.u_w_order.count_r) == 32'(u_env.u_check.w_count_r)) &&
         ((u_axi.u_w_order.count_r != '0) || !u_axi.ls_beat_r) &&
         (32'(u_axi.w_slots_r) == 32'(beats_in_flight)) &&
         (u_axi.u_w_skid.count_r <= 2'd2) &&
@@ -420,18 +391,18 @@ module awl_formal_wb
         ((u_axi.u_w_skid.count_r == '0) || u_axi.w_valid_r);
     owed_w_count = '0;
     for (int e = 0; e < WB_ENTRIES; e++) begin
-      owed_w_count = owed_w_count + QUEUE_W'(busy[e] && u_check.ob_aw_r[e] && !u_check.ob_w_r[e]);
+      owed_w_count = owed_w_count + QUEUE_W'(busy[e] && u_env.u_check.ob_aw_r[e] && !u_env.u_check.ob_w_r[e]);
     end
-    if (owed_w_count != u_check.w_count_r) begin
+    if (owed_w_count != u_env.u_check.w_count_r) begin
       w_order_ok = 1'b0;
     end
     for (int i = 0; i < WB_ENTRIES; i++) begin
-      if (QUEUE_W'(i) < u_check.w_count_r) begin
-        in_w_queue[u_check.w_queue_r[ENTRY_W'(u_check.w_head_r+ENTRY_W'(i))]] = 1'b1;
+      if (QUEUE_W'(i) < u_env.u_check.w_count_r) begin
+        in_w_queue[u_env.u_check.w_queue_r[ENTRY_W'(u_env.u_check.w_head_r+ENTRY_W'(i))]] = 1'b1;
       end
       if (QUEUE_W'(i) < u_axi.u_w_order.count_r) begin
         if (u_axi.u_w_order.storage_r[ENTRY_W'(u_axi.u_w_order.read_ptr_r + ENTRY_W'(i))] !=
-            WB_IDX_W'(u_check.w_queue_r[ENTRY_W'(u_check.w_head_r + ENTRY_W'(popped) + ENTRY_W'(i))])) begin
+            WB_IDX_W'(u_env.u_check.w_queue_r[ENTRY_W'(u_env.u_check.w_head_r + ENTRY_W'(popped) + ENTRY_W'(i))])) begin
           w_order_ok = 1'b0;
         end
       end
@@ -453,19 +424,19 @@ module awl_formal_wb
     beat_pay[2] = u_axi.u_w_skid.storage_r[!u_axi.u_w_skid.read_ptr_r];
     beats_ok = 1'b1;
     for (int j = 0; j < BEATS_IN_FLIGHT - 1; j++) begin
-      if (beat_valid[j] && ((beat_pay[j][0] != 1'(32'(u_check.w_beat_r) + j)) ||
+      if (beat_valid[j] && ((beat_pay[j][0] != 1'(32'(u_env.u_check.w_beat_r) + j)) ||
                             (beat_pay[j][BEAT_W+BEAT_BYTES:BEAT_BYTES+1] != BEAT_W'(
-              {u_check.w_queue_r[ENTRY_W'(u_check.w_head_r + ENTRY_W'((32'(u_check.w_beat_r) + j) >> 1))],
-               1'(32'(u_check.w_beat_r) + j)})))) begin
+              {u_env.u_check.w_queue_r[ENTRY_W'(u_env.u_check.w_head_r + ENTRY_W'((32'(u_env.u_check.w_beat_r) + j) >> 1))],
+               1'(32'(u_env.u_check.w_beat_r) + j)})))) begin
         beats_ok = 1'b0;
       end
     end
     // The line store read of the last cycle, whose data is on the stand-in's output now.
     if (u_axi.ls_pend_r) begin
       if ((u_axi.ls_pend_last_r != store_beat_r) ||
-          (store_beat_r != 1'(32'(u_check.w_beat_r) + 32'(beats_in_flight) - 1)) ||
-          (WB_IDX_W'(u_check.w_queue_r[ENTRY_W'(u_check.w_head_r + ENTRY_W'(
-              (32'(u_check.w_beat_r) + 32'(beats_in_flight) - 1) >> 1))]) != store_idx_r)) begin
+          (store_beat_r != 1'(32'(u_env.u_check.w_beat_r) + 32'(beats_in_flight) - 1)) ||
+          (WB_IDX_W'(u_env.u_check.w_queue_r[ENTRY_W'(u_env.u_check.w_head_r + ENTRY_W'(
+              (32'(u_env.u_check.w_beat_r) + 32'(beats_in_flight) - 1) >> 1))]) != store_idx_r)) begin
         beats_ok = 1'b0;
       end
     end
@@ -474,28 +445,28 @@ module awl_formal_wb
   // Per entry: state, obligations, lines, queues and the B owed.
   always_comb begin
     for (int e = 0; e < WB_ENTRIES; e++) begin
-      entry_ok[e] = (!busy[e] || u_check.ob_active_r[e]) &&
-          (busy[e] || !u_check.ob_active_r[e] || u_check.ob_b_r[e]) &&
-          (!busy[e] || (u_check.ob_line_r[e] == u_wb.line_r[e])) &&
-          (!u_check.ob_w_r[e] || u_check.ob_aw_r[e]) &&
-          (!u_check.ob_b_r[e] || u_check.ob_w_r[e]) &&
+      entry_ok[e] = (!busy[e] || u_env.u_check.ob_active_r[e]) &&
+          (busy[e] || !u_env.u_check.ob_active_r[e] || u_env.u_check.ob_b_r[e]) &&
+          (!busy[e] || (u_env.u_check.ob_line_r[e] == u_wb.line_r[e])) &&
+          (!u_env.u_check.ob_w_r[e] || u_env.u_check.ob_aw_r[e]) &&
+          (!u_env.u_check.ob_b_r[e] || u_env.u_check.ob_w_r[e]) &&
           (in_aw_queue[e] == (state[e] == ENTRY_DATA_READY)) &&
-          (!in_skid[e] || ((state[e] == ENTRY_ISSUED) && !u_check.ob_aw_r[e])) &&
-          (in_w_queue[e] == (busy[e] && u_check.ob_aw_r[e] && !u_check.ob_w_r[e])) &&
-          (b_owed_r[e] == (busy[e] && u_check.ob_w_r[e] && !u_check.ob_b_r[e]));
+          (!in_skid[e] || ((state[e] == ENTRY_ISSUED) && !u_env.u_check.ob_aw_r[e])) &&
+          (in_w_queue[e] == (busy[e] && u_env.u_check.ob_aw_r[e] && !u_env.u_check.ob_w_r[e])) &&
+          (b_owed_r[e] == (busy[e] && u_env.u_check.ob_w_r[e] && !u_env.u_check.ob_b_r[e]));
       unique case (state[e])
         ENTRY_FREE: ;
         ENTRY_DATA_WAIT, ENTRY_DATA_READY: begin
-          if (u_check.ob_aw_r[e]) entry_ok[e] = 1'b0;
+          if (u_env.u_check.ob_aw_r[e]) entry_ok[e] = 1'b0;
         end
         ENTRY_ISSUED: begin
-          if (in_skid[e] == u_check.ob_aw_r[e]) entry_ok[e] = 1'b0;
-          if (u_check.ob_b_r[e] && !(u_axi.b_valid_r && (u_axi.b_wb_r == WB_IDX_W'(e)))) begin
+          if (in_skid[e] == u_env.u_check.ob_aw_r[e]) entry_ok[e] = 1'b0;
+          if (u_env.u_check.ob_b_r[e] && !(u_axi.b_valid_r && (u_axi.b_wb_r == WB_IDX_W'(e)))) begin
             entry_ok[e] = 1'b0;
           end
         end
         ENTRY_DRAINING: begin
-          if (!u_check.ob_b_r[e]) entry_ok[e] = 1'b0;
+          if (!u_env.u_check.ob_b_r[e]) entry_ok[e] = 1'b0;
         end
         default: entry_ok[e] = 1'b0;
       endcase
@@ -506,7 +477,7 @@ module awl_formal_wb
 
   assign b_ok = !u_axi.b_valid_r || ((32'(u_axi.b_wb_r) < WB_ENTRIES) &&
                                      (state[u_axi.b_wb_r[ENTRY_W-1:0]] == ENTRY_ISSUED) &&
-                                     u_check.ob_b_r[u_axi.b_wb_r[ENTRY_W-1:0]]);
+                                     u_env.u_check.ob_b_r[u_axi.b_wb_r[ENTRY_W-1:0]]);
 
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
@@ -526,7 +497,7 @@ module awl_formal_wb
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       freed_r <= 1'b0;
-    end else if (u_check.ob_active_r[0] && wb_free[0]) begin
+    end else if (u_env.u_check.ob_active_r[0] && wb_free[0]) begin
       freed_r <= 1'b1;
     end
   end
@@ -534,7 +505,7 @@ module awl_formal_wb
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
       c_b_received : cover (b_valid);
-      c_entry_reused : cover (freed_r && u_check.ob_active_r[0]);
+      c_entry_reused : cover (freed_r && u_env.u_check.ob_active_r[0]);
     end
   end
 
