@@ -58,25 +58,12 @@ module awl_formal_evict
   localparam int ROW_W = tag_row_w(WAYS, SET_W);
   localparam int ROWS = SETS / TAG_BANKS;
   localparam int ROW_AW = (ROWS > 1) ? $clog2(ROWS) : 1;
-  localparam int WBUF_DEPTH = 2;
+  localparam int WBUF_DEPTH = 1;  // slots of a row write buffer
   localparam int VALID_BIT = ENTRY_W - TAG_W - 1;  // below the tag
   localparam int DIRTY_BIT = ENTRY_W - TAG_W - 2;
+  localparam int HIST = 3;  // window entries, P4 to P6
   localparam int STAGES = 4;  // P1 to P4, as the issue rule of the ingress counts them
   localparam int HISTORY = 6;  // P1 to P6
-
-  // RESET
-  // One reset cycle, then none. The harness is read by the formal tools only.
-  /* verilator lint_off PROCASSINIT */
-  logic started_r = 1'b0;
-  /* verilator lint_on PROCASSINIT */
-
-  always_ff @(posedge i_clk) begin
-    started_r <= 1'b1;
-  end
-
-  always_comb begin
-    assume (i_rst_n == started_r);
-  end
 
   // TAG PIPELINE
   logic                    init_done;
@@ -137,109 +124,45 @@ module awl_formal_evict
       .o_par_inexact     (),
       .o_commit          (commit)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
-  // CHECKER
-  awl_formal_check #(
+  // ENVIRONMENT
+  logic [HISTORY-1:0]                history_valid;
+  logic [HISTORY-1:0]                history_mt;
+  logic [HISTORY-1:0][   LINE_W-1:0] history_line;
+  logic [HISTORY-1:0][SET_IDX_W-1:0] history_set;
+
+  awl_formal_env #(
       .SETS      (SETS),
       .WAYS      (WAYS),
       .TRACKERS  (TRACKERS),
-      .WB_ENTRIES(WB_ENTRIES)
-  ) u_check (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_commit     (commit),
-      .i_trk_free   (trk_free),
-      .i_wb_free    ('1),
-      .i_awvalid    (1'b0),
-      .i_awready    (1'b0),
-      .i_awid       ('0),
-      .i_awaddr     ('0),
-      .i_wvalid     (1'b0),
-      .i_wready     (1'b0),
-      .i_wlast      (1'b0),
-      .i_bvalid     (1'b0),
-      .i_bready     (1'b0),
-      .i_bid        ('0),
-      .i_watch_core (1'b0),
-      .i_watch_stash(1'b0),
-      .i_creq_valid (1'b0),
-      .i_creq_ready (1'b0),
-      .i_creq_opcode('0),
-      .i_creq_src   ('0),
-      .i_creq_tag   ('0),
-      .i_crsp_valid (1'b0),
-      .i_crsp_ready (1'b0),
-      .i_crsp_src   ('0),
-      .i_crsp_tag   ('0),
-      .i_crsp_last  (1'b0),
-      .i_ccmp_valid (1'b0),
-      .i_ccmp_ready (1'b0),
-      .i_ccmp_src   ('0),
-      .i_ccmp_tag   ('0),
-      .i_sreq_valid (1'b0),
-      .i_sreq_ready (1'b0),
-      .i_sreq_src   ('0),
-      .i_sreq_tag   ('0),
-      .i_scmp_valid (1'b0),
-      .i_scmp_ready (1'b0),
-      .i_scmp_src   ('0),
-      .i_scmp_tag   ('0)
+      .WB_ENTRIES(WB_ENTRIES),
+      .HISTORY   (HISTORY)
+  ) u_env (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_issue_valid   (i_issue_valid),
+      .i_issue_op      (i_issue_op),
+      .i_init_done     (init_done),
+      .i_tag_bank_stall(tag_bank_stall),
+      .o_history_valid (history_valid),
+      .o_history_mt    (history_mt),
+      .o_history_line  (history_line),
+      .o_history_set   (history_set),
+      .i_commit        (commit),
+      .i_trk_free      (trk_free),
+      .i_wb_free       ('1),
+      .i_awvalid       (1'b0),
+      .i_awready       (1'b0),
+      .i_awid          ('0),
+      .i_awaddr        ('0),
+      .i_wvalid        (1'b0),
+      .i_wready        (1'b0),
+      .i_wlast         (1'b0),
+      .i_bvalid        (1'b0),
+      .i_bready        (1'b0),
+      .i_bid           ('0)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // ISSUE HISTORY
-  // The operations issued in the last six cycles, P1 to P6
-  logic                                issue_mt;
-  logic [SET_IDX_W-1:0]                issue_set;
-  logic [  HISTORY-1:0]                history_valid_r;
-  logic [  HISTORY-1:0]                history_mt_r;
-  logic [  HISTORY-1:0][   LINE_W-1:0] history_line_r;
-  logic [  HISTORY-1:0][SET_IDX_W-1:0] history_set_r;
-
-  assign issue_mt  = (i_issue_op.cls == CLS_MT);
-  assign issue_set = SET_IDX_W'(i_issue_op.line[SET_W-1:0]);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      history_valid_r <= '0;
-      history_mt_r    <= '0;
-    end else begin
-      history_valid_r <= {history_valid_r[HISTORY-2:0], i_issue_valid};
-      history_mt_r    <= {history_mt_r[HISTORY-2:0], issue_mt};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    history_line_r <= {history_line_r[HISTORY-2:0], i_issue_op.line};
-    history_set_r  <= {history_set_r[HISTORY-2:0], issue_set};
-  end
-
-  // ISSUE RULES OF THE INGRESS
-  // The same rules are asserted by awl_ingress (p_issue_bank_open, p_one_op_per_line) and
-  // awl_tagpipe (p_issue_after_init, p_way_in_range, p_issue_op_legal).
-  logic [STAGES-1:0] line_clash;
-
-  always_comb begin
-    for (int s = 0; s < STAGES; s++) begin
-      line_clash[s] = history_valid_r[s] && !history_mt_r[s] &&
-          (history_line_r[s] == i_issue_op.line);
-    end
-  end
-
-  always_comb begin
-    if (i_issue_valid) begin
-      assume (init_done);
-      assume (!tag_bank_stall[tag_bank_of(issue_set, SET_W)]);
-      assume (issue_mt || (line_clash == '0));
-      assume (issue_mt == (i_issue_op.op inside {OP_CLEAN, OP_INVALIDATE}));
-      assume ((i_issue_op.cls == CLS_IN) == (i_issue_op.op == OP_FILL_ERR));
-      assume (i_issue_op.op inside {OP_READ, OP_WRITE_FULL, OP_WRITE_PART, OP_CLEAN,
-                                    OP_INVALIDATE, OP_FILL_ERR});
-      if (i_issue_op.op inside {OP_CLEAN, OP_INVALIDATE, OP_FILL_ERR}) begin
-        assume (32'(i_issue_op.way) < WAYS);
-      end
-    end
-  end
 
   // TRACKER RECORD
   // A tracker opens with the commit that allocates it and may close in any later cycle, unless
@@ -375,18 +298,18 @@ module awl_formal_evict
   };
 
   always_comb begin
-    history_kept = (history_valid_r[STAGES-1:0] == stage_valid) &&
-        (history_valid_r[STAGES] == u_tagpipe.win_valid_r[1]) &&
+    history_kept = (history_valid[STAGES-1:0] == stage_valid) &&
+        (history_valid[STAGES] == u_tagpipe.win_valid_r[1]) &&
         (u_tagpipe.win_valid_r[0] == u_tagpipe.p4_valid_r);
     for (int h = 0; h < HISTORY; h++) begin
-      if (history_valid_r[h] && (history_set_r[h] != SET_IDX_W'(history_line_r[h][SET_W-1:0]))) begin
+      if (history_valid[h] && (history_set[h] != SET_IDX_W'(history_line[h][SET_W-1:0]))) begin
         history_kept = 1'b0;
       end
     end
     for (int h = 0; h < STAGES; h++) begin
-      if (history_valid_r[h] && ((history_line_r[h] != stage_op[h].line) ||
-                                 (history_mt_r[h] != (stage_op[h].cls == CLS_MT)) ||
-                                 (history_set_r[h] != stage_set[h]) ||
+      if (history_valid[h] && ((history_line[h] != stage_op[h].line) ||
+                                 (history_mt[h] != (stage_op[h].cls == CLS_MT)) ||
+                                 (history_set[h] != stage_set[h]) ||
                                  ((stage_op[h].cls == CLS_MT) !=
                                   (stage_op[h].op inside {OP_CLEAN, OP_INVALIDATE})) ||
                                  ((stage_op[h].cls == CLS_IN) != (stage_op[h].op == OP_FILL_ERR)) ||
@@ -398,20 +321,20 @@ module awl_formal_evict
         history_kept = 1'b0;
       end
     end
-    if (history_valid_r[STAGES-1] && (u_tagpipe.win_set_r[0] != history_set_r[STAGES-1])) begin
+    if (history_valid[STAGES-1] && (u_tagpipe.win_set_r[0] != history_set[STAGES-1])) begin
       history_kept = 1'b0;
     end
-    if (history_valid_r[STAGES] && (u_tagpipe.win_set_r[1] != history_set_r[STAGES])) begin
+    if (history_valid[STAGES] && (u_tagpipe.win_set_r[1] != history_set[STAGES])) begin
       history_kept = 1'b0;
     end
     if (commit.valid && (!commit.ret || commit.par_repair) &&
-        (commit.set != history_set_r[STAGES-1])) begin
+        (commit.set != history_set[STAGES-1])) begin
       history_kept = 1'b0;
     end
     if (commit_live && ((commit.trk_alloc && (commit.op.op != OP_READ)) ||
                         (commit.hit && !(commit.op.op inside {OP_READ, OP_WRITE_FULL,
                                                               OP_WRITE_PART})) ||
-                        (u_check.write_op && !(commit.op.op inside {OP_WRITE_FULL,
+                        (u_env.u_check.write_op && !(commit.op.op inside {OP_WRITE_FULL,
                                                                     OP_WRITE_PART})))) begin
       history_kept = 1'b0;
     end
@@ -421,8 +344,8 @@ module awl_formal_evict
     history_distinct = 1'b1;
     for (int a = 0; a < HISTORY; a++) begin
       for (int b = a + 1; b < HISTORY; b++) begin
-        if ((b - a < STAGES) && history_valid_r[a] && !history_mt_r[a] && history_valid_r[b] &&
-            !history_mt_r[b] && (history_line_r[a] == history_line_r[b])) begin
+        if ((b - a < STAGES) && history_valid[a] && !history_mt[a] && history_valid[b] &&
+            !history_mt[b] && (history_line[a] == history_line[b])) begin
           history_distinct = 1'b0;
         end
       end
@@ -433,16 +356,15 @@ module awl_formal_evict
   logic eq_kept;
 
   assign eq_kept = u_tagpipe.p3_eq_r == (u_tagpipe.p3_valid_r ? {
-      history_valid_r[5] && (history_set_r[5] == u_tagpipe.p3_set_r),
-      history_valid_r[4] && (history_set_r[4] == u_tagpipe.p3_set_r),
-      history_valid_r[3] && (history_set_r[3] == u_tagpipe.p3_set_r)
+      history_valid[5] && (history_set[5] == u_tagpipe.p3_set_r),
+      history_valid[4] && (history_set[4] == u_tagpipe.p3_set_r),
+      history_valid[3] && (history_set[3] == u_tagpipe.p3_set_r)
   } : 3'b000);
 
   // WHERE THE TAG ROWS LIVE
   // A set's row is in its bank's row write buffer if the buffer holds it, else in the tag RAM.
   // Rows committed since then are in the forwarding window.
   logic [     SETS-1:0][ROW_W-1:0] stored_row;
-  logic [TAG_BANKS-1:0]            wbuf_twice;
   logic [TAG_BANKS-1:0][ROW_W-1:0] p1_bank_row;
 
   for (genvar bank = 0; bank < TAG_BANKS; bank++) begin : g_bank
@@ -456,11 +378,16 @@ module awl_formal_evict
       assign buf_row[slot]  = u_tagpipe.g_bank[bank].u_wbuf.row_r[slot];
     end
 
-    assign wbuf_twice[bank] = buf_valid[0] && buf_valid[1] && (buf_addr[0] == buf_addr[1]);
-
-    // The row that an operation in P1 will see in P2
-    assign p1_bank_row[bank] = u_tagpipe.find_hit[bank] ? u_tagpipe.find_row[bank] :
-        u_tagpipe.g_bank[bank].u_ram.macro_rdata_r;
+    // The row that an operation in P1 will see in P2. P2 reads the buffer slot that P1 found, and
+    // nothing is pushed into a buffer that holds a row, because the bank is then stalled.
+    always_comb begin
+      p1_bank_row[bank] = u_tagpipe.g_bank[bank].u_ram.macro_rdata_r;
+      for (int slot = 0; slot < WBUF_DEPTH; slot++) begin
+        if (u_tagpipe.find_hit[bank] && (32'(u_tagpipe.find_slot[bank]) == slot)) begin
+          p1_bank_row[bank] = buf_row[slot];
+        end
+      end
+    end
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       localparam int SET = (row << TAG_BANK_W) | bank;
@@ -492,29 +419,40 @@ module awl_formal_evict
   always_comb begin
     for (int s = 0; s < SETS; s++) begin
       for (int w = 0; w < WAYS; w++) begin
-        shadow_valid[s][w] = u_check.cell_valid_r[s*WAYS+w];
-        shadow_dirty[s][w] = u_check.cell_dirty_r[s*WAYS+w];
-        shadow_line[s][w]  = u_check.cell_line_r[s*WAYS+w];
+        shadow_valid[s][w] = u_env.u_check.cell_valid_r[s*WAYS+w];
+        shadow_dirty[s][w] = u_env.u_check.cell_dirty_r[s*WAYS+w];
+        shadow_line[s][w]  = u_env.u_check.cell_line_r[s*WAYS+w];
       end
     end
   end
 
-  // The cell of the commit in P5 as it was before that commit
+  // The cells of the commits in P5 and P6 as they were before those commits. The shadow before
+  // P5 is the one after P6, and the shadow before P6 takes back the cell of P6 as well.
   logic [ SET_W-1:0]                       p5_cell_set_r;
   logic [ WAY_W-1:0]                       p5_cell_way_r;
   logic                                    p5_old_valid_r;
   logic                                    p5_old_dirty_r;
   logic [LINE_W-1:0]                       p5_old_line_r;
+  logic [ SET_W-1:0]                       p6_cell_set_r;
+  logic [ WAY_W-1:0]                       p6_cell_way_r;
+  logic                                    p6_old_valid_r;
+  logic [LINE_W-1:0]                       p6_old_line_r;
   logic [  SETS-1:0][WAYS-1:0]             before_valid;
   logic [  SETS-1:0][WAYS-1:0]             before_dirty;
   logic [  SETS-1:0][WAYS-1:0][LINE_W-1:0] before_line;
+  logic [  SETS-1:0][WAYS-1:0]             older_valid;
+  logic [  SETS-1:0][WAYS-1:0][LINE_W-1:0] older_line;
 
   always_ff @(posedge i_clk) begin
     p5_cell_set_r  <= cell_set;
     p5_cell_way_r  <= cell_way;
-    p5_old_valid_r <= u_check.old_valid;
-    p5_old_dirty_r <= u_check.old_dirty;
-    p5_old_line_r  <= u_check.old_line;
+    p5_old_valid_r <= u_env.u_check.old_valid;
+    p5_old_dirty_r <= u_env.u_check.old_dirty;
+    p5_old_line_r  <= u_env.u_check.old_line;
+    p6_cell_set_r  <= p5_cell_set_r;
+    p6_cell_way_r  <= p5_cell_way_r;
+    p6_old_valid_r <= p5_old_valid_r;
+    p6_old_line_r  <= p5_old_line_r;
   end
 
   always_comb begin
@@ -527,6 +465,13 @@ module awl_formal_evict
   end
 
   always_comb begin
+    older_valid = before_valid;
+    older_line = before_line;
+    older_valid[p6_cell_set_r][p6_cell_way_r] = p6_old_valid_r;
+    older_line[p6_cell_set_r][p6_cell_way_r] = p6_old_line_r;
+  end
+
+  always_comb begin
     after_valid = shadow_valid;
     after_dirty = shadow_dirty;
     after_line  = shadow_line;
@@ -535,13 +480,13 @@ module awl_formal_evict
         after_valid[cell_set][cell_way] = 1'b0;
         after_dirty[cell_set][cell_way] = 1'b0;
       end
-      if (u_check.clean_only) begin
+      if (u_env.u_check.clean_only) begin
         after_dirty[cell_set][cell_way] = 1'b0;
       end
-      if (commit_live && commit.hit && u_check.write_op) begin
+      if (commit_live && commit.hit && u_env.u_check.write_op) begin
         after_dirty[cell_set][cell_way] = 1'b1;
       end
-      if (u_check.install) begin
+      if (u_env.u_check.install) begin
         after_valid[cell_set][cell_way] = 1'b1;
         after_dirty[cell_set][cell_way] = commit.bank_wr_full;
         after_line[cell_set][cell_way]  = commit.op.line;
@@ -570,6 +515,42 @@ module awl_formal_evict
     return agrees;
   endfunction
 
+  // A window entry agrees with the shadow when the state bits of every way have the shadow's
+  // valid bit and, if valid, its dirty bit, and the tag that it changed, if valid, gives the
+  // shadow's line.
+  function automatic logic entry_agrees(input logic [WAYS-1:0][TAG_STATE_W-1:0] state,
+                                        input logic tag_set, input logic [WAY_W-1:0] tag_way,
+                                        input logic [TAG_W-1:0] tag, input logic [SET_W-1:0] set,
+                                        input logic [WAYS-1:0] valid, input logic [WAYS-1:0] dirty,
+                                        input logic [WAYS-1:0][LINE_W-1:0] line);
+    logic agrees;
+    agrees = 1'b1;
+    for (int w = 0; w < WAYS; w++) begin
+      if (state[w][VALID_BIT] != valid[w]) begin
+        agrees = 1'b0;
+      end
+      if (valid[w] && (state[w][DIRTY_BIT] != dirty[w])) begin
+        agrees = 1'b0;
+      end
+    end
+    if (tag_set && valid[tag_way] && ({tag, set} != line[tag_way])) begin
+      agrees = 1'b0;
+    end
+    return agrees;
+  endfunction
+
+  // The ways of a set whose valid bit or line differ between two shadows
+  function automatic logic [WAYS-1:0] ways_replaced(
+      input logic [WAYS-1:0] old_valid, input logic [WAYS-1:0][LINE_W-1:0] old_line,
+      input logic [WAYS-1:0] new_valid, input logic [WAYS-1:0][LINE_W-1:0] new_line);
+    logic [WAYS-1:0] replaced;
+    for (int w = 0; w < WAYS; w++) begin
+      replaced[w] = (old_valid[w] != new_valid[w]) ||
+          (new_valid[w] && (old_line[w] != new_line[w]));
+    end
+    return replaced;
+  endfunction
+
   // ROW INVARIANTS
   // The initialization walk writes the rows in address order, and nothing is issued or committed
   // before it ends.
@@ -581,8 +562,10 @@ module awl_formal_evict
   logic             p3_kept;
   logic             p4_kept;
   logic             p4_same_kept;
+  logic             p4_tag_kept;
   logic             p5_kept;
   logic             p6_kept;
+  logic             init_row_kept;
   logic [SET_W-1:0] p1_set;
   logic [SET_W-1:0] p2_set;
   logic [SET_W-1:0] p3_set;
@@ -592,15 +575,18 @@ module awl_formal_evict
   logic [ROW_W-1:0] p3_row;
 
   assign init_busy = u_tagpipe.init_busy_r;
-  assign init_quiet = !init_busy || ((shadow_valid == '0) && (history_valid_r == '0) &&
+  assign init_quiet = !init_busy || ((shadow_valid == '0) && (history_valid == '0) &&
                                      (u_tagpipe.o_tag_bank_busy == '0));
 
-  assign p1_set = history_set_r[0][SET_W-1:0];
-  assign p2_set = history_set_r[1][SET_W-1:0];
-  assign p3_set = history_set_r[2][SET_W-1:0];
-  assign p4_set = history_set_r[3][SET_W-1:0];
-  assign p5_set = history_set_r[4][SET_W-1:0];
-  assign p6_set = history_set_r[5][SET_W-1:0];
+  // The walk writes the row held in P4, which stays invalid until the walk ends.
+  assign init_row_kept = !init_busy || row_agrees(u_tagpipe.p4_row_r, '0, '0, '0, '0);
+
+  assign p1_set = history_set[0][SET_W-1:0];
+  assign p2_set = history_set[1][SET_W-1:0];
+  assign p3_set = history_set[2][SET_W-1:0];
+  assign p4_set = history_set[3][SET_W-1:0];
+  assign p5_set = history_set[4][SET_W-1:0];
+  assign p6_set = history_set[5][SET_W-1:0];
   assign p3_row = u_tagpipe.u_decide.fwd_row;
 
   always_comb begin
@@ -610,58 +596,90 @@ module awl_formal_evict
     end
   end
 
-  // P1 sees every commit so far. P2 sees every commit before the one in P5. P3 forwards the newest row, P4 holds
-  // the row after its own commit, and P5 and P6 hold the newest rows of their sets.
-  assign p1_kept = !history_valid_r[0] || row_agrees(
+  // P1 sees every commit so far. P2 sees every commit before the one in P5. P3 forwards the
+  // newest row and P4 holds the row after its own commit. The entries of P5 and P6 hold the state
+  // and the changed tag of the row after their own commits.
+  assign p1_kept = !history_valid[0] || row_agrees(
       p1_bank_row[u_tagpipe.p1_bank_r],
       p1_set,
       shadow_valid[p1_set],
       shadow_dirty[p1_set],
       shadow_line[p1_set]
   );
-  assign p2_kept = !history_valid_r[1] || row_agrees(
+  assign p2_kept = !history_valid[1] || row_agrees(
       u_tagpipe.p2_row, p2_set, before_valid[p2_set], before_dirty[p2_set], before_line[p2_set]
   );
-  assign p3_kept = !history_valid_r[2] || row_agrees(
+  assign p3_kept = !history_valid[2] || row_agrees(
       p3_row, p3_set, after_valid[p3_set], after_dirty[p3_set], after_line[p3_set]
   );
-  assign p4_kept = !history_valid_r[3] || row_agrees(
-      u_tagpipe.win_row_r[0], p4_set, after_valid[p4_set], after_dirty[p4_set], after_line[p4_set]
+  assign p4_kept = !history_valid[3] || row_agrees(
+      u_tagpipe.p4_row_r, p4_set, after_valid[p4_set], after_dirty[p4_set], after_line[p4_set]
   );
   // A row that is not written leaves the shadow as it was.
-  assign p4_same_kept = !history_valid_r[3] || u_tagpipe.p4_changed_r || row_agrees(
-      u_tagpipe.win_row_r[0],
-      p4_set,
-      shadow_valid[p4_set],
-      shadow_dirty[p4_set],
-      shadow_line[p4_set]
+  assign p4_same_kept = !history_valid[3] || u_tagpipe.p4_changed_r || row_agrees(
+      u_tagpipe.p4_row_r, p4_set, shadow_valid[p4_set], shadow_dirty[p4_set], shadow_line[p4_set]
   );
-  assign p5_kept = !history_valid_r[4] || row_agrees(
-      u_tagpipe.win_row_r[1],
+  assign p4_tag_kept = !history_valid[3] || entry_agrees(
+      u_tagpipe.win_state[0],
+      u_tagpipe.win_tag_set_r[0],
+      u_tagpipe.win_tag_way_r[0][WAY_W-1:0],
+      u_tagpipe.win_tag_r[0],
+      p4_set,
+      after_valid[p4_set],
+      after_dirty[p4_set],
+      after_line[p4_set]
+  );
+  assign p5_kept = !history_valid[4] || entry_agrees(
+      u_tagpipe.win_state[1],
+      u_tagpipe.win_tag_set_r[1],
+      u_tagpipe.win_tag_way_r[1][WAY_W-1:0],
+      u_tagpipe.win_tag_r[1],
       p5_set,
       shadow_valid[p5_set],
       shadow_dirty[p5_set],
       shadow_line[p5_set]
   );
-  assign p6_kept = !history_valid_r[5] || (history_valid_r[4] && (p5_set == p6_set)) || row_agrees(
-      u_tagpipe.win_row_r[2],
+  assign p6_kept = !history_valid[5] || entry_agrees(
+      u_tagpipe.win_state[2],
+      u_tagpipe.win_tag_set_r[2],
+      u_tagpipe.win_tag_way_r[2][WAY_W-1:0],
+      u_tagpipe.win_tag_r[2],
       p6_set,
-      shadow_valid[p6_set],
-      shadow_dirty[p6_set],
-      shadow_line[p6_set]
+      before_valid[p6_set],
+      before_dirty[p6_set],
+      before_line[p6_set]
   );
 
-  // A tag match in P3 that no window entry killed is a match on the forwarded row, because P4
-  // kills every way whose line it replaces or drops.
+  // A tag match in P3 that no window entry killed is a match on the forwarded row, because every
+  // entry kills exactly the way whose tag it changed, and that is the only way whose line its
+  // commit replaced or dropped.
   logic [WAYS-1:0] p3_match_kept;
   logic [WAYS-1:0] p4_kill_kept;
+  logic            p5_kill_kept;
+  logic            p6_kill_kept;
+  logic [HIST-1:0] tag_kill_kept;
+
+  always_comb begin
+    for (int k = 0; k < HIST; k++) begin
+      tag_kill_kept[k] = !history_valid[STAGES-1+k] ||
+          (u_tagpipe.win_kill_r[k] == (u_tagpipe.win_tag_set_r[k] ?
+                                       WAYS'(1) << u_tagpipe.win_tag_way_r[k][WAY_W-1:0] : WAYS'(0)));
+    end
+  end
+
+  assign p5_kill_kept = !history_valid[4] || ((ways_replaced(
+      before_valid[p5_set], before_line[p5_set], shadow_valid[p5_set], shadow_line[p5_set]
+  ) & ~u_tagpipe.win_kill_r[1]) == '0);
+  assign p6_kill_kept = !history_valid[5] || ((ways_replaced(
+      older_valid[p6_set], older_line[p6_set], before_valid[p6_set], before_line[p6_set]
+  ) & ~u_tagpipe.win_kill_r[2]) == '0);
 
   always_comb begin
     for (int w = 0; w < WAYS; w++) begin
-      p4_kill_kept[w] = !history_valid_r[3] || u_tagpipe.win_kill_r[0][w] ||
+      p4_kill_kept[w] = !history_valid[3] || u_tagpipe.win_kill_r[0][w] ||
           ((after_valid[p4_set][w] == shadow_valid[p4_set][w]) &&
            (!after_valid[p4_set][w] || (after_line[p4_set][w] == shadow_line[p4_set][w])));
-      p3_match_kept[w] = !history_valid_r[2] || !u_tagpipe.p3_match_r[w] ||
+      p3_match_kept[w] = !history_valid[2] || !u_tagpipe.p3_match_r[w] ||
           u_tagpipe.u_decide.kill[w] || !p3_row[w*ENTRY_W+VALID_BIT] ||
           (p3_row[w*ENTRY_W+ENTRY_W-1-:TAG_W] == u_tagpipe.p3_op_r.line[LINE_W-1:SET_W]);
     end
@@ -697,24 +715,24 @@ module awl_formal_evict
                                     (shadow_line[trk_cell_set[t]][trk_cell_way[t]] ==
                                      trk_line_r[t]))))));
       trk_err_kept[t] = !trk_err_r[t] || (trk_open_r[t] && trk_has_way_r[t]);
-      trk_p2_line_seen[t] = !(history_valid_r[1] && !history_mt_r[1] && trk_open_r[t] &&
-                              (trk_line_r[t] == history_line_r[1])) || lk_need_hit_r;
-      trk_p2_way_seen[t] = !(history_valid_r[1] && trk_open_r[t] && trk_has_way_r[t] &&
-                             (trk_set_r[t] == history_set_r[1])) ||
+      trk_p2_line_seen[t] = !(history_valid[1] && !history_mt[1] && trk_open_r[t] &&
+                              (trk_line_r[t] == history_line[1])) || lk_need_hit_r;
+      trk_p2_way_seen[t] = !(history_valid[1] && trk_open_r[t] && trk_has_way_r[t] &&
+                             (trk_set_r[t] == history_set[1])) ||
           lk_need_held_r[trk_way_r[t]] ||
-          (history_valid_r[4] && (history_set_r[4] == history_set_r[1]) &&
+          (history_valid[4] && (history_set[4] == history_set[1]) &&
            u_tagpipe.win_held_r[1] && (u_tagpipe.win_alloc_way_r[1] == trk_way_r[t]));
-      trk_p3_line_seen[t] = !(history_valid_r[2] && !history_mt_r[2] && trk_open_r[t] &&
-                              (trk_line_r[t] == history_line_r[2])) || u_tagpipe.p3_trk_hit_r;
-      trk_p3_way_seen[t] = !(history_valid_r[2] && trk_open_r[t] && trk_has_way_r[t] &&
-                             (trk_set_r[t] == history_set_r[2])) || p3_held[trk_cell_way[t]];
+      trk_p3_line_seen[t] = !(history_valid[2] && !history_mt[2] && trk_open_r[t] &&
+                              (trk_line_r[t] == history_line[2])) || u_tagpipe.p3_trk_hit_r;
+      trk_p3_way_seen[t] = !(history_valid[2] && trk_open_r[t] && trk_has_way_r[t] &&
+                             (trk_set_r[t] == history_set[2])) || p3_held[trk_cell_way[t]];
     end
   end
 
   // The window entry of P4 matches its commit.
   logic window_p4_kept;
 
-  assign window_p4_kept = !history_valid_r[3] ||
+  assign window_p4_kept = !history_valid[3] ||
       ((u_tagpipe.win_held_r[0] == (commit_live && commit.trk_alloc && commit.trk_has_way)) &&
        (!u_tagpipe.win_held_r[0] || (u_tagpipe.win_alloc_way_r[0] == commit.way)));
 
@@ -723,7 +741,7 @@ module awl_formal_evict
 
   always_comb begin
     for (int s = 0; s < STAGES; s++) begin
-      in_kept[s] = !history_valid_r[s] || (stage_op[s].op != OP_FILL_ERR) ||
+      in_kept[s] = !history_valid[s] || (stage_op[s].op != OP_FILL_ERR) ||
           ((32'(stage_op[s].trk) < TRACKERS) && trk_err_r[stage_op[s].trk[PICK_W-1:0]] &&
            (stage_op[s].line == trk_line_r[stage_op[s].trk[PICK_W-1:0]]) &&
            (stage_op[s].way == trk_way_r[stage_op[s].trk[PICK_W-1:0]]));
@@ -740,16 +758,16 @@ module awl_formal_evict
   logic [GROUPS:1] group_kept;
 
   assign group_kept[1] = history_kept && history_distinct && eq_kept && init_quiet &&
-      (wbuf_twice == '0) && window_p4_kept && (in_kept == '1) && alloc_free &&
-      (trk_err_kept == '1);
+      window_p4_kept && (in_kept == '1) && alloc_free &&
+      (trk_err_kept == '1) && init_row_kept && (tag_kill_kept == '1);
   assign group_kept[2] = (stored_kept == '1);
   assign group_kept[3] = p1_kept;
   assign group_kept[4] = p2_kept;
   assign group_kept[5] = p3_kept;
-  assign group_kept[6] = p4_kept && p4_same_kept;
+  assign group_kept[6] = p4_kept && p4_same_kept && p4_tag_kept;
   assign group_kept[7] = p5_kept && p6_kept;
   assign group_kept[8] = (p3_match_kept == '1);
-  assign group_kept[9] = (p4_kill_kept == '1);
+  assign group_kept[9] = (p4_kill_kept == '1) && p5_kill_kept && p6_kill_kept;
   assign group_kept[10] = (trk_way_kept == '1);
   assign group_kept[11] = ((trk_p2_line_seen & trk_p2_way_seen) == '1) &&
       ((trk_p3_line_seen & trk_p3_way_seen) == '1);
@@ -769,11 +787,12 @@ module awl_formal_evict
         a_evict_history_distinct : assert (history_distinct);
         a_evict_eq_kept : assert (eq_kept);
         a_evict_init_quiet : assert (init_quiet);
-        a_evict_wbuf_once : assert (wbuf_twice == '0);
         a_evict_window_p4_kept : assert (window_p4_kept);
         a_evict_in_kept : assert (in_kept == '1);
         a_evict_alloc_free : assert (alloc_free);
         a_evict_trk_err_kept : assert (trk_err_kept == '1);
+        a_evict_init_row_kept : assert (init_row_kept);
+        a_evict_tag_kill_kept : assert (tag_kill_kept == '1);
       end
       if ((GROUP == 0) || (GROUP == 2)) begin
         a_evict_stored_kept : assert (stored_kept == '1);
@@ -790,6 +809,7 @@ module awl_formal_evict
       if ((GROUP == 0) || (GROUP == 6)) begin
         a_evict_p4_kept : assert (p4_kept);
         a_evict_p4_same_kept : assert (p4_same_kept);
+        a_evict_p4_tag_kept : assert (p4_tag_kept);
       end
       if ((GROUP == 0) || (GROUP == 7)) begin
         a_evict_p5_kept : assert (p5_kept);
@@ -800,6 +820,8 @@ module awl_formal_evict
       end
       if ((GROUP == 0) || (GROUP == 9)) begin
         a_evict_p4_kill_kept : assert (p4_kill_kept == '1);
+        a_evict_p5_kill_kept : assert (p5_kill_kept);
+        a_evict_p6_kill_kept : assert (p6_kill_kept);
       end
       if ((GROUP == 0) || (GROUP == 10)) begin
         a_evict_trk_way_kept : assert (trk_way_kept == '1);
@@ -826,7 +848,7 @@ module awl_formal_evict
   // Expected to fail: a dirty line is evicted into a write-back entry.
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
-      a_reach_dirty_evict : assert (!(u_check.evict_dirty && u_check.evict_written));
+      a_reach_dirty_evict : assert (!(u_env.u_check.evict_dirty && u_env.u_check.evict_written));
     end
   end
 `endif
