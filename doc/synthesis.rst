@@ -627,7 +627,7 @@ line buffers in RAM but the tracker payload still in flops (409,802 cells, 38 mi
 synthesis), on a machine shared with layouts and other builds (load average about 21 on 8
 cores). ``make netlist-check`` has not been run on the current RTL. ``smoke_paths`` ran 8,900
 cycles (89 us at the testbench's 10 ns clock) and passed, with 4,133 commits, 17 write-backs and no
-error in the checker or the model. All 72 cell types of the netlist gave the same outputs on both
+error in the checker or the model. The run printed PASS for all three checks. All 72 cell types of the netlist gave the same outputs on both
 sets of cell models.
 
 .. list-table::
@@ -651,16 +651,21 @@ sets of cell models.
    * - ``smoke_paths``, seed 1
      - 57 s (50 s of CPU)
      - 33 MB
+   * - Start from X, Icarus build
+     - 131 s
+     - 4,242 MB
+   * - Start from X, run
+     - 108 s
+     - 1,472 MB
 
 Before ``run.sh`` was settled, a build by hand with the same options and the model compiled at
 ``-O1`` took 513 s in Verilator, 37 minutes in the C++ compiler and 44 s (22 s of CPU) for the
 test, which also passed. The unoptimized model is twice as slow, and its compile takes half the
 time, so ``run.sh`` uses ``-O0``.
 
-The start from X first passed on the netlist of the RTL before the line buffers moved into RAM
-(550,350 cells), where all 19 control outputs were 0 or 1 in each of the 200 cycles. Icarus took
-270 s and 5.7 GB to compile that netlist and 470 s to run. On the 409,802-cell netlist it passed
-again.
+The same run passed the start from X, with all 19 control outputs 0 or 1 in each of the 200
+cycles, as it did on the netlist of the RTL before the line buffers moved into RAM (550,350
+cells).
 
 Not run
 =======
