@@ -83,33 +83,67 @@ fi
 # Every build and run is a target of one generated makefile, so that a single make jobserver shares
 # JOBS cores between the simulations and the C++ compiles of the builds.
 export build run_limit coverage
-export TB_CXX_OPT=${TB_CXX_OPT:-}
+export TB_CXX_OPT=${TB_CXX_OPT:--O1}
 
 # Each job writes its verdict lines (PASS|FAIL name detail) to its own result file.
-# TB_CXX_OPT sets the C++ optimization of the top-level builds (the mutant runs use -O0). The code
-# that runs once (Verilator's slow files) keeps its own default, because gcc writes a different
-# precompiled header on each run, and slow and fast headers of equal flags would share one entry
-# of the compiler cache, so that every later build missed on the other.
+# TB_CXX_OPT sets the C++ optimization of the top-level builds (default -O1, which compiles in
+# about three quarters of the CPU time of Verilator's -Os). The code that runs once (Verilator's
+# slow files) keeps its own default, because gcc writes a different precompiled header on each
+# run, and slow and fast headers of equal flags would share one entry of the compiler cache, so
+# that every later build missed on the other.
+# DFG is off in the top-level builds, because it numbers its temporaries across the whole model,
+# so that a one-line fault that adds or removes one renumbers the rest, changes the model header,
+# and leaves a mutant row nothing to take from the compiler cache.
 # Verilator writes the model in many files with no large function, and make compiles them on the
 # jobserver, the largest first, so that the build does not end on one long compile.
 build_top() {
   local config=$1 defines=$2 dir=$build/$1
-  local make_flags=() objects lock
+  local make_flags=() objects lock cached=() fresh=()
   # The mutant rows wait on this lock for the cache entries of the build.
   exec {lock}>"$dir.lock"
   flock "$lock"
   [[ -n $TB_CXX_OPT ]] && make_flags=("OPT_FAST=$TB_CXX_OPT" "OPT_GLOBAL=$TB_CXX_OPT")
   mkdir -p "$dir"
   # shellcheck disable=SC2086
-  verilator --cc --exe --main --timing --assert $coverage -O2 --output-groups 0 \
+  verilator --cc --exe --main --timing --assert $coverage -O2 -fno-dfg --output-groups 0 \
     --output-split-cfuncs 10000 -Wall -Wno-fatal --x-initial unique --x-assign unique \
     --timescale 1ns/1ps --top-module tb_top --Mdir "$dir/obj" $defines \
     -f rtl/awl.f -f dv/tb.f >"$dir/build.log" 2>&1 || return 0
   objects=$(cd "$dir/obj" &&
     sed -n 's/^  \(Vtb_top[A-Za-z0-9_]*\) \\$/\1.cpp/p' Vtb_top_classes.mk |
     xargs ls -S | sed 's/\.cpp$/.o/')
-  # shellcheck disable=SC2086
-  make -C "$dir/obj" -f Vtb_top.mk "${make_flags[@]}" $objects Vtb_top >>"$dir/build.log" 2>&1 &&
+  mapfile -t cached <<<"$objects"
+
+  # FRESH FILES
+  # A mutant copy names in TB_REFERENCE the build folder of the make test that filled the cache.
+  # A file that differs from that build's copy, or every file once a header differs, cannot come
+  # from the cache, and it is compiled at -O0 without the precompiled header, because the short
+  # test of a row gains less from optimization than the compile costs.
+  if [[ -n ${TB_REFERENCE:-} ]]; then
+    local reference=$TB_REFERENCE/$config/obj file same_headers=1
+    for file in "$dir"/obj/*.h "$reference"/*.h; do
+      cmp -s "$dir/obj/${file##*/}" "$reference/${file##*/}" || same_headers=0
+    done
+    cached=()
+    for file in $objects; do
+      if ((same_headers)) && cmp -s "$dir/obj/${file%.o}.cpp" "$reference/${file%.o}.cpp"; then
+        cached+=("$file")
+      else
+        fresh+=("$file")
+      fi
+    done
+    echo "build_top: ${#fresh[@]} of $((${#cached[@]} + ${#fresh[@]})) files differ from" \
+      "$reference" >>"$dir/build.log"
+  fi
+  if ((${#cached[@]})); then
+    make -C "$dir/obj" -f Vtb_top.mk "${make_flags[@]}" "${cached[@]}" >>"$dir/build.log" 2>&1 ||
+      return 0
+  fi
+  if ((${#fresh[@]})); then
+    make -C "$dir/obj" -f Vtb_top.mk "${make_flags[@]}" OPT_FAST=-O0 VK_PCH_I_FAST= \
+      "${fresh[@]}" >>"$dir/build.log" 2>&1 || return 0
+  fi
+  make -C "$dir/obj" -f Vtb_top.mk "${make_flags[@]}" Vtb_top >>"$dir/build.log" 2>&1 &&
     touch "$dir/built"
   return 0
 }
@@ -152,20 +186,16 @@ run_unit() {
 }
 # Each job appends "label wall-seconds CPU-seconds" to the times file, its CPU time being that of the
 # job's shell and every process it waited for.
+source scripts/cpu_time.sh
 timed() {
-  local label=$1 start=$EPOCHREALTIME
+  local label=$1 start=$EPOCHREALTIME cpu
   shift
   "$@"
-  local end=$EPOCHREALTIME usage
-  # times must run in this shell, not in a pipeline, to see its children.
-  usage=$(mktemp)
-  times >"$usage"
-  awk -v label="$label" -v start="$start" -v end="$end" '
-    { for (i = 1; i <= NF; i++) { split($i, part, "m"); cpu += part[1] * 60 + part[2] } }
-    END { printf "%s %.1f %.1f\n", label, end - start, cpu }' "$usage" >>"$build/times.txt"
-  rm -f "$usage"
+  cpu_time cpu
+  awk -v label="$label" -v start="$start" -v end="$EPOCHREALTIME" -v cpu="$cpu" \
+    'BEGIN { printf "%s %.1f %.1f\n", label, end - start, cpu }' >>"$build/times.txt"
 }
-export -f build_top run_top run_unit timed
+export -f build_top run_top run_unit timed cpu_time
 
 # RUNS
 # Make takes the goals in order whenever a job slot comes free, so the longest jobs come first:

@@ -389,10 +389,12 @@ def run_test(tree, test, timeout, makeflags):
     CPU seconds it took."""
     if not (tree / test.split()[0]).is_file():
         return "error", 0
-    # A row builds exactly as make test does, through the compiler cache of this tree, so that
-    # only the generated files that the fault changes are compiled again. The make below the
-    # test joins the jobserver of this script, so every row shares the same cores.
-    environment = dict(os.environ, MAKEFLAGS=makeflags, CCACHE_DIR=str(ROOT / "build" / "ccache"))
+    # A row builds as make test does, through the compiler cache of this tree, so that only the
+    # generated files that the fault changes are compiled again, and those at -O0 (TB_REFERENCE).
+    # The make below the test joins the jobserver of this script, so every row shares the same
+    # cores.
+    environment = dict(os.environ, MAKEFLAGS=makeflags, CCACHE_DIR=str(ROOT / "build" / "ccache"),
+                       TB_REFERENCE=str(ROOT / "build" / "tb"))
     environment.pop("JOBS", None)
     with (tree / "mutant.log").open("w") as log:
         process = subprocess.Popen(["bash"] + test.split(), cwd=tree, stdout=log,
