@@ -222,18 +222,33 @@ else one per processor, and under a make without either it is the jobserver of t
 (``make -j8 mutants``). A row holds one token while it runs, and its builds and simulations take
 more as they come free, so that the last rows build with every core.
 
-A row builds exactly as ``make test`` does, with coverage and the same C++ options, and every C++
+A row builds as ``make test`` does, with coverage and the same Verilator options, and every C++
 compile goes through ccache, with the cache in ``build/ccache`` of the tree that runs the script.
-A fault changes only a few of the C++ files that Verilator writes for the top-level testbench
-(2 and 4 of the 55 files of the small configuration for the two rows we compared, ``M28`` and
-``M22``), so the others come out of the cache
-that ``make test`` filled. That is why a top-level row waits for the builds of ``make test``, and
-why ``make test`` should run before ``make mutants``, or beside it in one make as in CI. A fault
-that changes the declarations of the model changes its header, and that row compiles in full. A
-row's result is read from the
-verdict lines of ``dv/run_tests.sh``. A ``FAIL`` line that reports no build, or a failing unit
-configuration whose build left no executable model, makes the row ``no build``, and one that
-reports the script's own time-out makes it ``timed out``. Any other ``FAIL`` line, or a ``KNOWN``
+A fault changes only a few of the C++ files that Verilator writes for the top-level testbench, so
+the others come out of the cache that ``make test`` filled. That is why a top-level row waits for
+the builds of ``make test``, and why ``make test`` runs before ``make mutants``, as in CI.
+
+The script names the build folder of ``make test`` in ``TB_REFERENCE``, and ``dv/run_tests.sh``
+then compares every file that Verilator wrote for the row with the copy in that folder. The files
+that differ cannot come from the cache, and they are compiled at ``-O0`` without the precompiled
+header, because a row's test is short. A fault that changes a header of the model changes every
+file that includes it, so such a row compiles every file at ``-O0``. The build log of the row
+(``build/mutants/<id>/build/tb/<config>/build.log``) says how many files differed.
+
+In the CI runs before this change, ``M21``, ``M27`` and ``M32`` compiled the small configuration
+in full (1,496, 1,476 and 1,493 CPU seconds) although the cache held the builds of ``make test``.
+Verilator's DFG pass names the temporaries it makes with one counter across the whole model
+(``__VdfgRegularize_h<hash>_0_<n>``). The fault of ``M21`` changes how many it makes, which
+renumbers the rest, so 26 of the 67 C++ files of the small configuration and the model header
+changed. The top-level builds now run with DFG off (``-fno-dfg``), and then ``M21`` and ``M32``
+each change two C++ files and no header. ``M27`` runs
+a loop one step past the end of a vector, and the read past the end adds a variable of random
+value to the model (``--x-assign unique``), so its header still changes and it compiles every
+file at ``-O0``.
+
+A row's result is read from the verdict lines of ``dv/run_tests.sh``. A ``FAIL`` line that
+reports no build, or a failing unit configuration whose build left no executable model, makes the
+row ``no build``, and one that reports the script's own time-out makes it ``timed out``. Any other ``FAIL`` line, or a ``KNOWN``
 line, is a kill, because the baseline run of the same tests passed. A test stopped by the
 testbench watchdog has failed, and that is a kill. The line printed for a killed top-level row
 names the tests that failed, with their run times.

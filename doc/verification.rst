@@ -116,7 +116,7 @@ Every C++ compile goes through ccache, with the cache in ``build/ccache``. The u
 builds then compile the Verilator runtime once per set of flags, which took a build of a
 ``rtl/prim`` testbench from 36 to 6 CPU seconds. A mutant row builds as ``make test`` does and
 waits for the top-level builds of ``make test``, so that it compiles only the files that its
-fault changes.
+fault changes, and those at ``-O0``.
 
 - Before the shared jobserver, ``make test`` with coverage took 24 minutes and ``.ci/run`` 42
   minutes (181 CPU minutes) on a shared 8-core machine.
@@ -160,14 +160,24 @@ fault changes.
   and 1,493 CPU seconds) with the builds of ``make test`` already in the cache, so the cache does
   not serve these three faults, for a reason not yet examined. ``M05`` took 926 CPU seconds and
   every other row 243 or less.
-- No run with ``JOBS=2`` has been made. At 228.7 CPU minutes a 2-core run would need at least
-  115 minutes, past the 90-minute aim and close to the 120 minutes after which CI fails, and the
-  two aims on 8 cores are missed too (37.1 and 16.3 minutes against 30 and 10).
-
-The C++ optimization level was left at Verilator's default (``-Os`` for the model). The largest
-file of the full-size coverage build (``Vtb_top___024root__29.cpp``, 3.2 MB) compiled in 15 CPU
-seconds at ``-O0``, 51 at ``-O1`` and 68 at ``-Os``. The run time of the full-size tests at
-``-O1`` has not been measured, so the level was not changed.
+- No run with ``JOBS=2`` was made of that version. At 228.7 CPU minutes a 2-core run would need at
+  least 115 minutes, past the 90-minute aim and close to the 120 minutes after which CI fails, and
+  the two aims on 8 cores are missed too (37.1 and 16.3 minutes against 30 and 10).
+- ``M21`` and ``M32`` compiled in full because Verilator's DFG pass numbers its temporaries
+  across the whole model, so that their faults renumbered them and changed the model header, and
+  ``M27`` because its read past the end of a vector adds a variable to the header. The mutation
+  note gives the details. The top-level builds now run with DFG off, which leaves two changed C++
+  files for each of ``M21`` and ``M32`` in the small configuration, and a mutant row compiles the
+  files that differ from the build of ``make test`` at ``-O0``.
+- The top-level builds are now compiled at ``-O1`` instead of Verilator's ``-Os``. The largest
+  file of the full-size coverage build (``Vtb_top___024root__29.cpp``, 3.2 MB) had compiled in 15
+  CPU seconds at ``-O0``, 51 at ``-O1`` and 68 at ``-Os``.
+- With both changes, ``make test`` with ``JOBS=2`` on the shared 8-core machine, at a load average
+  of 16 to 21 from other work, built the full-size testbench in 936 CPU seconds (35 minutes of wall
+  time) and the small one in 909 (33 minutes), against 1,458 and 1,380 CPU seconds in the earlier
+  run. The unit testbenches took 167 CPU seconds for the full ``awl_data`` configuration, 147 for
+  the full tag pipeline, 112 and 96 for the small ``awl_data`` configurations, 59 and 56 for the
+  full-size and ``pnr_macro`` tracker configurations, and under 55 each for the others.
 
 Tests
 =====
