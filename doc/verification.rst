@@ -173,11 +173,16 @@ fault changes, and those at ``-O0``.
   file of the full-size coverage build (``Vtb_top___024root__29.cpp``, 3.2 MB) had compiled in 15
   CPU seconds at ``-O0``, 51 at ``-O1`` and 68 at ``-Os``.
 - With both changes, ``make test`` with ``JOBS=2`` on the shared 8-core machine, at a load average
-  of 16 to 21 from other work, built the full-size testbench in 936 CPU seconds (35 minutes of wall
-  time) and the small one in 909 (33 minutes), against 1,458 and 1,380 CPU seconds in the earlier
-  run. The unit testbenches took 167 CPU seconds for the full ``awl_data`` configuration, 147 for
-  the full tag pipeline, 112 and 96 for the small ``awl_data`` configurations, 59 and 56 for the
-  full-size and ``pnr_macro`` tracker configurations, and under 55 each for the others.
+  of 14 to 24 from other work, passed (199 passed, 0 failed) in 89.2 minutes and 69.2 CPU minutes
+  for 103 jobs, against 86.5 CPU minutes in the earlier run. The full-size testbench was built in
+  936 CPU seconds and the small one in 909, against 1,458 and 1,380. The unit testbenches took
+  25.3 CPU minutes, the largest being ``awl_data`` full (167 CPU seconds), the tag pipeline
+  ``wide``, ``full`` and ``small`` configurations (162, 147 and 144) and ``awl_data`` small
+  (112). The top-level runs took 13.2 CPU minutes, of which ``maint_bound`` took 328 CPU seconds
+  (397 at ``-Os`` in the earlier run) and ``random_traffic_full`` 102 for seed 5. The throughput
+  and isolation results of the ``perf_`` tests were the same as at ``-Os`` with DFG on.
+- ``make mutants`` was not run after the change. Run alone with ``--jobs 1`` after that
+  ``make test``, ``M21`` was killed by ``stash_modes`` in 64 CPU seconds (1,496 before).
 
 Tests
 =====
