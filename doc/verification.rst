@@ -182,7 +182,10 @@ fault changes, and those at ``-O0``.
   (397 at ``-Os`` in the earlier run) and ``random_traffic_full`` 102 for seed 5. The throughput
   and isolation results of the ``perf_`` tests were the same as at ``-Os`` with DFG on.
 - ``make mutants`` was not run after the change. Run alone with ``--jobs 1`` after that
-  ``make test``, ``M21`` was killed by ``stash_modes`` in 64 CPU seconds (1,496 before).
+  ``make test``, ``M21`` was killed by ``stash_modes`` in 64 CPU seconds (1,496 before), and
+  ``M27``, which compiled all 71 C++ files at ``-O0``, by ``credits_classes`` in 589 CPU seconds
+  (1,476 before), and ``M32`` by ``p1_line_sleeper`` in 60 CPU seconds (1,493 before). The
+  three rows took 11.9 CPU minutes against 74 before.
 
 Tests
 =====
