@@ -82,6 +82,22 @@ where the table says otherwise.
      - ``make synth`` cell count. The 256-set slice is 542,478 cells, so ``make pnr`` lays it
        out unit by unit. ``awl_cfg`` and ``awl_axi`` pass, and four units are still over the
        limit.
+   * - DR-10
+     - At 256 sets, synthesized alone, ``awl_data`` is 238,142 cells, ``awl_ingress`` 89,031,
+       ``awl_mshr`` 81,482 and ``awl_tagpipe`` 79,177. Each is past the 60,000 cells that one
+       layout takes on a 24 GB machine, because arrays of more than 4,096 bits (fill buffers,
+       line store, write-data buffers, tracker reader lists, tag row write buffers) sit in flops
+       behind wide muxes.
+     - layout failure
+     - The line buffers go into ``awl_ram_2p``, one RAM per beat so that no write mask follows
+       the beat (``ALWAYS_MACROS`` keeps the halves in macros). The tracker reader lists and a
+       copy of line, set and way go into payload RAMs. The tag row write buffers hold one row
+       each, and forwarding-window entries keep the state bits and the one changed tag.
+       ``awl_data`` is laid out by its four sub-modules.
+     - ``make pnr-synth-<module>``: ``awl_data`` 128,190 (``awl_data_bank`` 24,505,
+       ``awl_data_fill`` 12,664, ``awl_data_store`` 9,633, ``awl_data_rsp`` 3,776),
+       ``awl_ingress`` 53,422, ``awl_mshr`` 46,009, ``awl_tagpipe`` 53,168. The design review of
+       the RAM change is under "Line buffers in RAM" below
    * - R1
      - A partial write sleeps for a write-back entry while a younger full-line write of the same
        class to the same line commits. The older partial data then lands over the newer line.
