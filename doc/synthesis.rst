@@ -209,6 +209,14 @@ mapping with a 2,083 ps target. It gave the same netlist size and the same slack
      - 498,011
      - 51,510 in the units
      - 484
+   * - seventh, allocation flags in ``awl_mshr``, registered credit frees, smaller tag pipeline
+     - -199
+     - -397
+     - 2, in ``awl_ingress``
+     - -7
+     - 471,283
+     - 47,323 in the units
+     - 484
 
 The fifth run timed the RTL with the line buffers in RAM, each line buffer one RAM with a per-bit
 write mask that selected the beat. The beat flop then drove the write mask of every macro column:
@@ -234,6 +242,24 @@ are gone, and two groups fail:
 
 The other units pass with 56 ps or more (``awl_data`` +56 ps, the port path ``i_axi_rid`` to
 ``o_axi_rready`` +56 ps, ``awl_tagpipe`` +249 ps).
+
+The seventh run times the RTL after three changes: the tracker allocation is kept one cycle in
+a flag per tracker instead of the next-state logic of ``awl_mshr`` (tracker notes, "Commit
+timing"), ``awl_ingress_credit`` counts freed entries one cycle late, and ``awl_tagpipe`` has
+one-row write buffers and state-only window entries. Both paths of the sixth run pass:
+``awl_mshr`` has +162 ps (to the write mask of its reader RAM) and the credit counters are no
+longer among the worst paths of ``awl_ingress``. Two endpoints fail:
+
+- ``full_rd_r`` of ``awl_ingress_stash_data`` and one more endpoint of ``awl_ingress``, worst
+  -199 ps, from ``older_r`` of ``awl_data_fill`` through the slot pick and release of
+  ``awl_data`` into the stash write-data control. 931 ps of logic ends on one inverter that drives
+  33 loads unbuffered (142 fF, 2,009 ps slew, 929 ps). As in the sixth run, the synthesized
+  netlist leaves a high-fanout net without buffers. The fix to try is a register on the slot
+  release where it enters ``awl_ingress``, since a slot freed one cycle later only delays its
+  reuse. Neither that nor a buffered netlist was run.
+
+The other units pass: ``awl_data`` +19 ps, the port path ``i_axi_rid`` to ``o_axi_rready``
++31 ps, ``awl_tagpipe`` +220 ps, ``awl_mshr`` +162 ps, ``awl_part`` +569 ps.
 
 Worst setup path ending in each unit in the second run:
 
@@ -442,17 +468,17 @@ limit now measure:
      - 3,776
      - whole
    * - ``awl_ingress``
-     - 53,251
+     - 53,422
      - whole
    * - ``awl_mshr``
-     - 46,229 (75,678 before the payload RAM)
+     - 46,009 (75,678 before the payload RAM)
      - whole
    * - ``awl_tagpipe``
      - 53,168 (79,615 before the row storage cut)
      - whole
 
-The ``awl_data`` and ``awl_ingress`` figures are from the RTL with one line buffer RAM per line,
-before the split by beat, and the ``awl_mshr`` figure is from the tracker change. ``awl_data`` is
+The ``awl_data`` figures are from the RTL with one line buffer RAM per line, before the split by
+beat. The ``awl_ingress`` and ``awl_mshr`` figures are from the RTL of this release. ``awl_data`` is
 laid out as its four kinds of sub-module, one bank standing for all four, which leaves about
 4,000 cells of its own arbiters and FIFOs without a layout.
 
@@ -645,60 +671,54 @@ delays and events.
 Figures
 -------
 
-The figures below are from ``dv/netlist/run.sh`` on the netlist of an earlier commit, with the
-line buffers in RAM but the tracker payload still in flops (409,802 cells, 38 minutes of
-synthesis), on a machine shared with layouts and other builds (load average about 21 on 8
-cores). ``make netlist-check`` has not been run on the current RTL. ``smoke_paths`` ran 8,900
-cycles (89 us at the testbench's 10 ns clock) and passed, with 4,133 commits, 17 write-backs and no
-error in the checker or the model. The run printed PASS for all three checks. All 72 cell types of the netlist gave the same outputs on both
-sets of cell models.
+``make netlist-check`` on the current RTL synthesized the 256-set slice to 349,983 cells and
+printed PASS for all three checks, on a machine shared with four layouts, a full-size synthesis
+and a CI run (load average about 15 on 8 cores). All 70 cell types of the netlist gave the same
+outputs on both sets of cell models. The first figures column is that run. The second is the
+first run of ``dv/netlist/run.sh``, on the netlist of an earlier commit with the tracker payload
+still in flops (409,802 cells, load average about 21), where ``smoke_paths`` ran 8,900 cycles
+(89 us at the testbench's 10 ns clock) with 4,133 commits, 17 write-backs and no error in the
+checker or the model.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
-     - Wall time
-     - Peak memory
-   * - Cell model check, 72 cell types
+     - Current RTL, wall time and peak memory
+     - Earlier netlist, wall time and peak memory
+   * - Cell model check
      - under 1 minute
-     - small
-   * - Expansion of the cells
-     - 16 s
-     - 180 MB
+     - under 1 minute
    * - Verilator front end
-     - 720 s
-     - 3,249 MB
+     - 406 s, 2,887 MB
+     - 720 s, 3,249 MB
    * - C++ compile at ``-O0``, two jobs
-     - 1,083 s
-     - 1,766 MB per compiler
+     - 611 s, 1,115 MB per compiler
+     - 1,083 s, 1,766 MB per compiler
    * - ``smoke_paths``, seed 1
-     - 57 s (50 s of CPU)
-     - 33 MB
+     - 51 s, 31 MB
+     - 57 s, 33 MB
    * - Start from X, Icarus build
-     - 131 s
-     - 4,242 MB
+     - 92 s, 3,669 MB
+     - 131 s, 4,242 MB
    * - Start from X, run
-     - 108 s
-     - 1,472 MB
+     - 73 s, 1,270 MB
+     - 108 s, 1,472 MB
 
-Before ``run.sh`` was settled, a build by hand with the same options and the model compiled at
-``-O1`` took 513 s in Verilator, 37 minutes in the C++ compiler and 44 s (22 s of CPU) for the
+Before ``run.sh`` was settled, a build by hand on the earlier netlist with the same options and
+the model compiled at ``-O1`` took 513 s in Verilator, 37 minutes in the C++ compiler and 44 s (22 s of CPU) for the
 test, which also passed. The unoptimized model is twice as slow, and its compile takes half the
 time, so ``run.sh`` uses ``-O0``.
 
-The same run passed the start from X, with all 19 control outputs 0 or 1 in each of the 200
-cycles, as it did on the netlist of the RTL before the line buffers moved into RAM (550,350
-cells).
+Both runs passed the start from X, with all 19 control outputs 0 or 1 in each of the 200
+cycles, as did the netlist of the RTL before the line buffers moved into RAM (550,350 cells).
 
 Not run
 =======
 
 - Timing of the 256-set slice as a whole.
-- Full-size ``make synth`` of ``awl_tagpipe`` with its cut row storage. Its timing rows above are
-  from before the cut.
 - Layout of ``awl_tagpipe`` and ``awl_ingress``, and layouts that finished routing for
   ``awl_stash``, ``awl_part`` and the sub-modules of ``awl_data``.
 - Clock tree, hold repair and routing of the full-size slice. Its hold figure is before clock
   tree synthesis.
-- ``make netlist-check`` on the current RTL, and any test other than ``smoke_paths`` with seed 1
-  on a netlist.
+- Any test other than ``smoke_paths`` with seed 1 on a netlist.
