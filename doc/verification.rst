@@ -459,7 +459,9 @@ Tests
        each with an invalidate by partition and one more entry change under the traffic. The
        checker takes every allocation against the tiers (see Victim tiers under traffic), and at
        least 10 victims of each tier and of quota requesters at their maximum, and 20 for
-       requesters of each mode, must be checked
+       requesters of each mode, must be checked. Seed 1 missed that floor in the last CI run
+       (9 victims in tier "other", no tier error), so the test is listed in
+       ``dv/tests/known_issues.txt``
    * - ``trk_commit_load``
      - small, full
      - one read miss per tracker with R held (exactly ``TRACKERS`` ARs and reads in flight), four
