@@ -552,27 +552,44 @@ routed database, and ``syn/pnr_report.tcl`` now leaves decaps out with taps and 
    * - ``awl_stash``
      -
      -
-     - 7,467 after the first detailed routing pass
-     - +0.55 setup after global routing in an earlier run
+     - 7,467 after the first detailed routing pass, 1,641 after the second
+     - +26.9 setup after clock tree synthesis, +0.55 after global routing
      -
-     - stopped in detailed routing, twice
-     - more than 2 hours each on a loaded machine
+     - stopped in detailed routing three times, the third in its third pass
+     - 3.5 hours for the third run up to that point on a loaded machine
    * - ``awl_part``
      -
      -
+     - 8,108 after the first detailed routing pass
+     - +100.7 setup after clock tree synthesis, +69.2 after global routing
      -
-     - +69 setup after global routing
-     -
-     - stopped in detailed routing
-     - more than 2 hours on a loaded machine
+     - stopped in detailed routing twice
+     - more than 2 hours each on a loaded machine
    * - ``awl_data_bank``
      -
      -
      -
+     - +104.9 setup after clock tree synthesis, +95.5 after global routing
+     -
+     - first run stopped in clock tree synthesis (DPL-0036), second stopped in detailed routing,
+       third killed by the out-of-memory handler in detailed routing at 13.9 GB
+     - about 2 hours up to detailed routing
+   * - ``awl_mshr``
      -
      -
-     - first run stopped in clock tree synthesis (DPL-0036), second stopped in detailed routing
-     - about 2 hours for the second run up to detailed routing
+     - 3,796 at 30% of the first detailed routing pass
+     - +150.9 setup after clock tree synthesis, +84.6 after global routing
+     -
+     - stopped in detailed routing at 11.1 GB to free memory
+     - 2.5 hours up to that point on a loaded machine
+   * - ``awl_tagpipe``
+     -
+     -
+     -
+     - -97.2 setup after detailed placement, +0.9 after clock tree synthesis
+     -
+     - stopped in global routing to free memory
+     - 1.5 hours up to that point on a loaded machine
    * - ``awl_data_rsp``
      - 6,923
      - 0
@@ -587,7 +604,15 @@ routed database, and ``syn/pnr_report.tcl`` now leaves decaps out with taps and 
      -
      -
      -
-     - stopped in macro placement to free the machine
+     - stopped in macro placement to free the machine, not run on the current RTL
+     -
+   * - ``awl_data_fill``, ``awl_data_store``
+     -
+     -
+     -
+     -
+     -
+     - not started
      -
 
 The first ``awl_data_bank`` layout failed in clock tree synthesis. The macro placer had packed
@@ -599,6 +624,14 @@ because the gaps between the macros were narrower than the cell. The halo is now
 8% (``AWL_UTILIZATION_awl_data_rsp`` in ``syn/config.mk``). The second layouts of ``awl_stash``
 and ``awl_data_bank`` were stopped in detailed routing, after about two hours, so that the CI run
 had the machine.
+
+The last runs went four at a time, with two or three threads each, beside a full-size
+synthesis, the netlist checks and a CI run. Detailed routing needed 6 to 7 GB for ``awl_stash``
+and ``awl_part``, 11.1 GB for ``awl_mshr`` before it was stopped in its first pass, and 13.9 GB
+for ``awl_data_bank``, whose third run the out-of-memory handler killed. The router had not
+converged on any of them when the runs were stopped: ``awl_stash`` went from 7,467 violations
+after its first pass to 1,641 after its second, at about an hour per pass. On this machine one
+of the larger units must be routed alone, with the others waiting.
 
 ``awl_stash`` and ``awl_part`` were first laid out two at a time with two threads each, on a machine
 shared with other builds (load average near 30 on 8 cores), which is why global routing alone
