@@ -293,6 +293,15 @@ names the tests that failed, with their run times.
    * - ``not run``
      - drawn and never run
 
+``M27`` was waived when ``lowest`` and ``index_of`` moved from the two ingress modules into one
+class of ``awl_ingress_pkg``. Its fault adds a pass to the loop of ``index_of`` that reads bit
+``ENTRIES``, one past the end of the vector. The language reads that bit as X, and an ``if`` on
+X takes its else branch, which is empty, so the function's result does not change in simulation.
+Verilator reads the bit as 0 in a class function (a 40-entry check of every one-hot input gave
+the same index with and without the fault), while in the module copy it had before,
+``--x-assign unique`` gave the read a random value, which ``credits_classes`` caught. The script's
+eqy set-up compares a module, not a package. It is the second waiver, with ``M33``.
+
 A build error is never a kill, and neither is a time-out. ``run`` exits non-zero if any row is
 ``timed out``, ``error``, or ``survived`` without a waiver. A survivor gets a new test, or is
 proved equivalent with eqy. At most two rows may be waived, each with a note that starts with

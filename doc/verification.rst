@@ -186,6 +186,18 @@ fault changes, and those at ``-O0``.
   ``M27``, which compiled all 71 C++ files at ``-O0``, by ``credits_classes`` in 589 CPU seconds
   (1,476 before), and ``M32`` by ``p1_line_sleeper`` in 60 CPU seconds (1,493 before). The
   three rows took 11.9 CPU minutes against 74 before.
+- The last ``.ci/run`` of this release ran on a clean clone with an empty HOME and ``JOBS=4``,
+  on the 8-core machine shared with two to four layouts and a full-size synthesis (load average
+  12 to 20). Lint, elaboration and ``make test`` took 58.6 minutes and 73.1 CPU minutes (204
+  passed, 1 failed: ``victim_tiers_traffic``, now a known issue), and the run stopped there. The
+  later steps were then run by hand in the same clone. ``make mutants`` with ``JOBS=4`` took 30.5
+  minutes and 98.9 CPU minutes, and failed only on ``M27``, which survived after its loop moved
+  into ``awl_ingress_pkg`` and is now waived. Its largest rows were ``M23`` (1,239 CPU seconds),
+  ``M33`` (1,128), ``M21`` (830) and ``M22`` (790), so ``M21`` did not repeat its 64 seconds of
+  the run alone, for a reason not examined. ``M05`` reused its proof and took 308 CPU seconds.
+  ``make formal`` with ``FORMAL_JOBS=2`` passed in 18.5 minutes and 20.8 CPU minutes, and
+  ``make coverage`` passed. Together that is about 193 CPU minutes, or at least 97 minutes on 2
+  cores.
 
 Tests
 =====
