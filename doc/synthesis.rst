@@ -250,13 +250,18 @@ one-row write buffers and state-only window entries. Both paths of the sixth run
 ``awl_mshr`` has +162 ps (to the write mask of its reader RAM) and the credit counters are no
 longer among the worst paths of ``awl_ingress``. Two endpoints fail:
 
-- ``full_rd_r`` of ``awl_ingress_stash_data`` and one more endpoint of ``awl_ingress``, worst
-  -199 ps, from ``older_r`` of ``awl_data_fill`` through the slot pick and release of
-  ``awl_data`` into the stash write-data control. 931 ps of logic ends on one inverter that drives
-  33 loads unbuffered (142 fF, 2,009 ps slew, 929 ps). As in the sixth run, the synthesized
-  netlist leaves a high-fanout net without buffers. The fix to try is a register on the slot
-  release where it enters ``awl_ingress``, since a slot freed one cycle later only delays its
-  reuse. Neither that nor a buffered netlist was run.
+- ``full_rd_r`` of the stash and core write-data buffers of ``awl_ingress``, worst -199 ps, from
+  ``older_r`` of ``awl_data_fill`` through the fill waiting flags, the slot request and arbiter of
+  ``awl_data`` to the slot read number ``i_slot_rd_slot``. 931 ps of logic ends on one inverter
+  that drives 33 loads unbuffered (142 fF, 2,009 ps slew, 929 ps): the read address of the
+  write-data macros and the 8-to-1 mux of the full-line flag into ``full_rd_r``. As in the sixth
+  run, the synthesized netlist leaves a high-fanout net without buffers. The fix to try stores a
+  full-line write with every byte enable set as each beat is written, so that the slot read
+  needs no flag, and registers the fill ready and bank waiting flags of ``awl_data_fill`` from
+  the next buffer state. Unit synthesis at 256 sets of that change, with ``awl_ingress`` timed
+  against the driver and arrival of ``awl_data``, removes the two endpoints and leaves an
+  estimated +174 ps at full size. It is not in this release and has not been timed at full
+  size.
 
 The other units pass: ``awl_data`` +19 ps, the port path ``i_axi_rid`` to ``o_axi_rready``
 +31 ps, ``awl_tagpipe`` +220 ps, ``awl_mshr`` +162 ps, ``awl_part`` +569 ps.
