@@ -565,10 +565,10 @@ routed database, and ``syn/pnr_report.tcl`` now leaves decaps out with taps and 
    * - ``awl_part``
      -
      -
-     - 8,108 after the first detailed routing pass
+     - 8,108 after the first detailed routing pass, 3,199 at 80% of the second
      - +100.7 setup after clock tree synthesis, +69.2 after global routing
      -
-     - stopped in detailed routing twice
+     - stopped in detailed routing twice, the second time in its second pass
      - more than 2 hours each on a loaded machine
    * - ``awl_data_bank``
      -
