@@ -38,22 +38,23 @@ module awl_ingress_wdata
   localparam int ROW_W = BEATS * HALF_W;
 
   // SLOT LINES
-  logic [  SLOTS-1:0]                 full_r;
-  logic                               full_rd_r;
-  logic [  ROW_W-1:0]                 row_rd_data;
-  logic [  BEATS-1:0][    BEAT_W-1:0] rd_beat_data;
-  logic [  BEATS-1:0][BEAT_BYTES-1:0] rd_beat_be;
+  logic [     SLOTS-1:0]                 full_r;
+  logic                                  target_full;
+  logic [BEAT_BYTES-1:0]                 wr_be;
+  logic [     ROW_W-1:0]                 row_rd_data;
+  logic [     BEATS-1:0][    BEAT_W-1:0] rd_beat_data;
+  logic [     BEATS-1:0][BEAT_BYTES-1:0] rd_beat_be;
 
-  logic                               beat_r;
-  logic                               fire;
-  logic                               waiting_empty;
-  logic                               waiting_full;
-  logic [ SLOT_W-1:0]                 head_slot;
-  logic [ SLOT_W-1:0]                 target_slot;
-  logic [COUNT_W-1:0]                 unused_waiting_count;
-  logic [INDEX_W-1:0]                 write_index;
-  logic [INDEX_W-1:0]                 push_index;
-  logic [INDEX_W-1:0]                 read_index;
+  logic                                  beat_r;
+  logic                                  fire;
+  logic                                  waiting_empty;
+  logic                                  waiting_full;
+  logic [    SLOT_W-1:0]                 head_slot;
+  logic [    SLOT_W-1:0]                 target_slot;
+  logic [   COUNT_W-1:0]                 unused_waiting_count;
+  logic [   INDEX_W-1:0]                 write_index;
+  logic [   INDEX_W-1:0]                 push_index;
+  logic [   INDEX_W-1:0]                 read_index;
 
   // WRITES WAITING FOR DATA
   awl_fifo #(
@@ -80,6 +81,12 @@ module awl_ingress_wdata
   assign write_index = target_slot[INDEX_W-1:0];
   assign push_index = i_req_slot[INDEX_W-1:0];
   assign read_index = i_rd_slot[INDEX_W-1:0];
+
+  // A full-line write is stored with every byte enable set, so a slot read needs no flag. The
+  // flag is applied here, away from the slot read, because the read slot arrives late from the
+  // slot pick of awl_data and already drives every macro read address.
+  assign target_full = waiting_empty ? i_req_full : full_r[write_index];
+  assign wr_be = target_full ? '1 : i_wd_be;
 
   assign o_done = fire && beat_r;
   assign o_done_slot = target_slot;
@@ -108,7 +115,7 @@ module awl_ingress_wdata
         .o_rd_data(row_rd_data[beat*HALF_W+:HALF_W]),
         .i_wr_en  (fire && (beat_r == 1'(beat))),
         .i_wr_addr(write_index),
-        .i_wr_data({i_wd_be, i_wd_data}),
+        .i_wr_data({wr_be, i_wd_data}),
         .i_wr_mask('1)
     );
   end
@@ -120,15 +127,6 @@ module awl_ingress_wdata
   end
 
   // READ PORT
-  // The line comes one cycle after the read, with the full-line flag taken at the read.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      full_rd_r <= 1'b0;
-    end else if (i_rd_valid) begin
-      full_rd_r <= full_r[read_index];
-    end
-  end
-
   always_comb begin
     for (int beat = 0; beat < BEATS; beat++) begin
       {rd_beat_be[beat], rd_beat_data[beat]} = row_rd_data[beat*HALF_W+:HALF_W];
@@ -136,7 +134,7 @@ module awl_ingress_wdata
   end
 
   assign o_rd_data = rd_beat_data;
-  assign o_rd_be   = full_rd_r ? '1 : rd_beat_be;
+  assign o_rd_be   = rd_beat_be;
 
   // Slot numbers are below SLOTS, so their upper bits are always zero.
   logic unused_slot_bits;
