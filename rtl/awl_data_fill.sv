@@ -66,7 +66,10 @@ module awl_data_fill
   logic [DATA_BANK_W-1:0] accept_bank;
 
   // BANK WRITE ARBITRATION
-  logic [FILL_BUFS-1:0] wr_ready;
+  logic [FILL_BUFS-1:0] ready_r;  // bank write due, nothing queued ahead
+  logic [FILL_BUFS-1:0] ready_nxt;
+  logic [DATA_BANKS-1:0] wait_r;
+  logic [DATA_BANKS-1:0] wait_nxt;
   logic [FILL_BUFS-1:0] wr_cand;
   logic [FILL_BUFS-1:0] wr_gnt;
   logic [BUF_W-1:0] wr_idx;
@@ -97,15 +100,44 @@ module awl_data_fill
   assign accept = i_fill_valid && o_fill_ready;
 
   // BANK WRITE
-  // The waiting flags come from flops only, because each bank uses them to hold its head.
+  // The ready and waiting flags are registered from the next buffer state, one cycle ahead.
+  // Each bank holds its head on its waiting flag, and the age compare in front of it would
+  // otherwise sit on the slot read path into awl_ingress.
   always_comb begin
-    o_bank_wait = '0;
+    wait_nxt = '0;
     for (int buffer = 0; buffer < FILL_BUFS; buffer++) begin
-      wr_ready[buffer] = cmd_valid_r[buffer] && wr_pend_r[buffer] && (older_r[buffer] == '0);
-      wr_cand[buffer]  = wr_ready[buffer] && i_bank_fill_ok[bank_r[buffer]];
-      if (wr_ready[buffer]) begin
-        o_bank_wait[bank_r[buffer]] = 1'b1;
+      if (accept && i_fill.buf_id == BUF_W'(buffer)) begin
+        ready_nxt[buffer] = !accept_close &&
+            (i_bank_count[accept_bank] == BANK_Q_CNT_W'(i_bank_pop[accept_bank]));
+        if (ready_nxt[buffer]) begin
+          wait_nxt[accept_bank] = 1'b1;
+        end
+      end else begin
+        ready_nxt[buffer] = cmd_valid_r[buffer] && wr_pend_r[buffer] && !wr_gnt[buffer] &&
+            ((older_r[buffer] == '0) ||
+             (older_r[buffer] == BANK_Q_CNT_W'(1) && i_bank_pop[bank_r[buffer]]));
+        if (ready_nxt[buffer]) begin
+          wait_nxt[bank_r[buffer]] = 1'b1;
+        end
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_r <= '0;
+      wait_r  <= '0;
+    end else begin
+      ready_r <= ready_nxt;
+      wait_r  <= wait_nxt;
+    end
+  end
+
+  assign o_bank_wait = wait_r;
+
+  always_comb begin
+    for (int buffer = 0; buffer < FILL_BUFS; buffer++) begin
+      wr_cand[buffer] = ready_r[buffer] && i_bank_fill_ok[bank_r[buffer]];
     end
   end
 
@@ -346,6 +378,26 @@ module awl_data_fill
   endproperty
   assert property (p_bank_copy_not_written)
   else $error("awl_data_fill: bank copy read at the row being written");
+
+  // The registered flags must equal the ones formed from the current buffer state.
+  logic [ FILL_BUFS-1:0] ready_check;
+  logic [DATA_BANKS-1:0] wait_check;
+
+  always_comb begin
+    wait_check = '0;
+    for (int buffer = 0; buffer < FILL_BUFS; buffer++) begin
+      ready_check[buffer] = cmd_valid_r[buffer] && wr_pend_r[buffer] && (older_r[buffer] == '0);
+      if (ready_check[buffer]) begin
+        wait_check[bank_r[buffer]] = 1'b1;
+      end
+    end
+  end
+
+  property p_ready_registered;
+    @(posedge i_clk) disable iff (!i_rst_n) (ready_r == ready_check) && (wait_r == wait_check);
+  endproperty
+  assert property (p_ready_registered)
+  else $error("awl_data_fill: registered write flags differ from the buffer state");
 
   property p_pick_after_accept;
     @(posedge i_clk) disable iff (!i_rst_n) pick_read |-> cmd_valid_r[rd_idx];
