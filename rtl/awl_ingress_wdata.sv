@@ -53,6 +53,7 @@ module awl_ingress_wdata
   logic [    SLOT_W-1:0]                 target_slot;
   logic [   COUNT_W-1:0]                 unused_waiting_count;
   logic [   INDEX_W-1:0]                 write_index;
+  logic [   INDEX_W-1:0]                 head_index;
   logic [   INDEX_W-1:0]                 push_index;
   logic [   INDEX_W-1:0]                 read_index;
 
@@ -79,13 +80,15 @@ module awl_ingress_wdata
   assign fire = i_wd_valid && o_wd_ready;
 
   assign write_index = target_slot[INDEX_W-1:0];
+  assign head_index = head_slot[INDEX_W-1:0];
   assign push_index = i_req_slot[INDEX_W-1:0];
   assign read_index = i_rd_slot[INDEX_W-1:0];
 
   // A full-line write is stored with every byte enable set, so a slot read needs no flag. The
   // flag is applied here, away from the slot read, because the read slot arrives late from the
-  // slot pick of awl_data and already drives every macro read address.
-  assign target_full = waiting_empty ? i_req_full : full_r[write_index];
+  // slot pick of awl_data and already drives every macro read address. The flag is taken by the
+  // queue head rather than by the target slot, which comes late from the slot allocation.
+  assign target_full = waiting_empty ? i_req_full : full_r[head_index];
   assign wr_be = target_full ? '1 : i_wd_be;
 
   assign o_done = fire && beat_r;
