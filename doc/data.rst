@@ -145,6 +145,14 @@ another bank in that cycle. The head therefore never depends on the fill arbiter
 an occasional idle bank cycle while fills are pending. In a gap cycle only a write can go, so a
 fill is granted there even on the head's turn when the head is a read.
 
+A fill buffer is ready for its bank write when its command is registered, its write is pending and
+no command queued ahead of it is left. The ready flag of each buffer and the waiting flag of each
+bank are registered from the next buffer state (accept, queue count, pops and write grant of the
+cycle), so they hold the same values as flags formed from the buffer state but leave flops. The
+age compare is therefore off the path from the bank head through the slot pick to the read
+address of the ``awl_ingress`` macros, which failed the full-size timing. An assertion in
+``awl_data_fill`` checks the registered flags against the buffer state in every cycle.
+
 The slot read is a request (``o_slot_rd_valid``) in the grant cycle, and the line comes from
 ``awl_ingress`` in the next cycle, where it is taken into the SRAM write register, the merge
 register or the line store. ``o_slot_release`` is the registered grant, so every slot is released
@@ -479,9 +487,10 @@ write-data buffer, 66 macros in all. If the wrapper tiles onto ``fakeregfile_64x
 payload RAM and the tracker flops.
 
 The present and poison bits of the line store, the error flags, readers and rows of the fill
-buffers, and the full-line flags of the write-data slots stay in flops. They are read in parallel
-or next to every read of the data, and they are what gates every read, so uninitialised RAM
-contents are never used.
+buffers, and the full-line flags of the write-data slots stay in flops. The line store and fill
+buffer flags are read in parallel or next to every read of the data, and they gate every read, so
+uninitialised RAM contents are never used. The full-line flag of a slot is applied to its byte enables as each
+beat is written (ingress unit note, section "Write data in RAM").
 
 The fill buffers are duplicated rather than shared because both of their users need a whole line.
 On one read port, streaming misses at 0.40 lines per cycle would need 0.80 line reads per cycle,

@@ -495,10 +495,15 @@ all 576 bits. The full-line flags stay in
 flops. ``SLOTS`` must be at least 2, which gives the RAM a one-bit address, so ``WB_CREDITS`` and
 ``ST_CREDITS`` are at least 2.
 
+A beat of a full-line write is stored with all 32 byte enables set, whatever the port carries.
+The flag comes from the request (a write accepted in the same cycle) or from the flop of its slot.
+It is applied at the beat write rather than at the slot read because the slot number comes late
+from the slot pick of ``awl_data`` and already drives the read address of every macro. A flag
+selected by it in front of the read register failed the full-size timing.
+
 ``awl_data`` reads a slot with ``i_slot_rd_valid``, ``i_slot_rd_cls`` and ``i_slot_rd_slot``.
 Only the RAM of that class is read. ``o_slot_rd_data`` and ``o_slot_rd_be`` follow in the next
-cycle from the RAM of the class registered at the read, with the byte enables forced to all ones
-when the full-line flag, also taken at the read, is set. The line holds until the next slot
+cycle from the RAM of the class registered at the read. The line holds until the next slot
 read. ``i_slot_release`` arrives in the cycle the line is delivered, one cycle after the
 read, so slot freeing and credits are unchanged.
 
