@@ -1,8 +1,9 @@
 // Victim choice under traffic. Five partitions in every enforcement mode, some over their maximum,
 // some at or under their minimum and one in quota mode at its maximum, share every set while random
-// reads, writes and stashes run with backpressure, and their entries change under the traffic. The
-// checker takes every allocation against the tiers, and the test fails unless it checked victims
-// of every tier, requesters of every mode and a quota requester at its maximum.
+// reads, writes and stashes run with backpressure, and their entries change under the traffic. A
+// last phase keeps most lines at or under their owner's minimum, the lowest tier. The checker takes
+// every allocation against the tiers, and the test fails unless it checked victims of every tier,
+// requesters of every mode and a quota requester at its maximum.
 task automatic test_victim_tiers_traffic();
   localparam int unsigned PHASES = 4;
   localparam int unsigned OPS = 2500;
@@ -101,6 +102,21 @@ task automatic test_victim_tiers_traffic();
     while (traffic_running > 0) @(posedge clk);
     quiescent_check();
   end
+
+  // Lines of partitions at or under their minimum are the last tier, so a set reaches it only
+  // when every candidate is such a line. Three partitions whose minimum no occupancy reaches send
+  // most of the traffic, and two with a minimum of 0 put a line of a lower tier into some sets.
+  for (int p = 0; p < int'(PARTS_USED); p++) begin
+    set_partition(PID_W'(p + 1), '1, p < 3 ? 16'hFFFF : 16'd0, 16'hFFFF, 2'(p % 3), 1'b0);
+  end
+  traffic_pids.delete();
+  for (int p = 1; p <= 3; p++) repeat (4) traffic_pids.push_back(PID_W'(p));
+  traffic_pids.push_back(PID_W'(4));
+  traffic_pids.push_back(PID_W'(5));
+  wait_cycles(20);
+  start_traffic(OPS);
+  while (traffic_running > 0) @(posedge clk);
+  quiescent_check();
 
   for (int k = 0; k < 5; k++) tiers[k] = int'(u_chk.u_model.victim_tiers[k]);
   for (int k = 0; k < 3; k++) modes[k] = int'(u_chk.u_model.victim_modes[k]);
