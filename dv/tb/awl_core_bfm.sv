@@ -66,6 +66,7 @@ module awl_core_bfm
   int unsigned wd_gap_pct = 0;  // idle cycle before a data beat
   bit strict_order = 1'b0;  // send in call order across classes
   bit wd_same_cycle = 1'b1;  // beat 0 may go with its request
+  bit full_be_as_given = 1'b0;  // full-line writes carry the caller's byte enables
   bit keep_results = 1'b1;
   int unsigned fast_limit = 100;  // latency, in cycles, below which a response counts as fast
 
@@ -150,7 +151,7 @@ module awl_core_bfm
     r.tag = '0;
     r.tag_req = tag;
     r.data = data;
-    r.be = (opcode == OPC_WRITE_PART) ? be : '1;
+    r.be = (opcode == OPC_WRITE_PART || full_be_as_given) ? be : '1;
     r.gap = gap;
     r.sent_cycle = 0;
     id = next_id;

@@ -73,6 +73,7 @@ module awl_stash_bfm
   int unsigned req_gap_pct = 0;
   int unsigned wd_gap_pct = 0;
   bit wd_same_cycle = 1'b1;
+  bit full_be_as_given = 1'b0;  // full-line writes carry the caller's byte enables
   bit keep_results = 1'b1;
 
   // STATE
@@ -146,7 +147,7 @@ module awl_stash_bfm
     r.hint = hint;
     r.core = core;
     r.data = data;
-    r.be = (opcode == OPC_WRITE_PART) ? be : '1;
+    r.be = (opcode == OPC_WRITE_PART || full_be_as_given) ? be : '1;
     r.gap = gap;
     r.sent_cycle = 0;
     id = next_id;
