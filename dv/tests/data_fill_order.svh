@@ -2,11 +2,14 @@
 // read miss to a set of data bank 1, most with a dirty victim and some with merged readers, while
 // R is held. A partial write and a full-line stash to some of the lines wait behind their
 // trackers. R is then released with the first beats of every burst ahead of the second beats, so
-// that the fills reach the bank queue together. Every line is read back and the checker compares
-// every answer and write-back with the model.
+// that the fills reach the bank queue together. In a second part the bank queue is backed up with
+// read hits while the responses are held, and a miss with a dirty victim follows, so that its fill
+// waits behind the read of its victim and the queue then pops back to back. Every line is read
+// back and the checker compares every answer and write-back with the model.
 
 localparam int unsigned FILL_ROUNDS = 12;
 localparam int unsigned FILL_BANK = 1;
+localparam int unsigned QUEUED_ROUNDS = 24;
 
 int unsigned fill_bank_writes;  // fill commits of the bank, as trackers installing a way
 int unsigned fill_close_runs;  // tracker closes in consecutive cycles
@@ -114,18 +117,49 @@ task automatic test_data_fill_order();
     foreach (sets_lines[i])
     expect_line(sets_lines[i], '0, $sformatf("round %0d victim line", round));
   end
-  fill_watch = 1'b0;
+
+  // fills behind the reads of their victims in a backed-up bank queue
   u_mem.interleave = 1'b0;
+  u_mem.reorder = 1'b0;
+  u_mem.rd_latency = 16;
+  for (int unsigned round = 0; round < QUEUED_ROUNDS; round++) begin
+    sets_lines.delete();
+    foreach (bank_sets[i]) begin
+      for (int w = 0; w < WAYS; w++) begin
+        line = line_at(bank_sets[i], 3000 + fresh);
+        fresh++;
+        sets_lines.push_back(line);
+        core_write(line, random_line(), '0, id, SRC_W'(w % 4));
+      end
+    end
+    u_core.wait_idle();
+    ids.delete();
+    u_core.rsp_stall_pct = 100;
+    for (int k = 0; k < 2 + int'(round % 3); k++) begin
+      core_read(sets_lines[(round+k)%sets_lines.size()], '0, id, SRC_W'(k % 4));
+      ids.push_back(id);
+    end
+    line = line_at(bank_sets[round%bank_sets.size()], 3000 + fresh);
+    fresh++;
+    core_read(line, '0, id, SRC_W'(4));
+    ids.push_back(id);
+    wait_cycles(40 + round % 8);
+    u_core.rsp_stall_pct = 0;
+    foreach (ids[i]) wait_core(ids[i], STATUS_OK, $sformatf("queued round %0d read %0d", round, i));
+    foreach (sets_lines[i])
+    expect_line(sets_lines[i], '0, $sformatf("queued round %0d victim line", round));
+  end
+  fill_watch = 1'b0;
   u_mem.reorder = 1'b0;
   u_mem.first_beats_first = 1'b0;
   $display(
       "tb_top: %0d fills allocated in data bank %0d, %0d tracker closes within 2 cycles of the one before",
       fill_bank_writes, FILL_BANK, fill_close_runs);
-  tb_check(fill_bank_writes >= FILL_ROUNDS * TRACKERS, $sformatf(
+  tb_check(fill_bank_writes >= FILL_ROUNDS * TRACKERS + QUEUED_ROUNDS, $sformatf(
            "%0d fills allocated in data bank %0d, expected %0d",
            fill_bank_writes,
            FILL_BANK,
-           FILL_ROUNDS * TRACKERS
+           FILL_ROUNDS * TRACKERS + QUEUED_ROUNDS
            ));
   tb_check(fill_close_runs >= FILL_ROUNDS * 2, "too few fills closed back to back");
   quiescent_check();
