@@ -471,9 +471,10 @@ Tests
        each with an invalidate by partition and one more entry change under the traffic. The
        checker takes every allocation against the tiers (see Victim tiers under traffic), and at
        least 10 victims of each tier and of quota requesters at their maximum, and 20 for
-       requesters of each mode, must be checked. Seed 1 missed that floor in the last CI run
-       (9 victims in tier "other", no tier error), so the test is listed in
-       ``dv/tests/known_issues.txt``
+       requesters of each mode, must be checked. A fifth phase gives three partitions a minimum
+       of 65535 and most of the traffic, and two a minimum of 0, so that most sets hold only lines
+       of the last tier and the others hold a line that must go first (see Victim tiers under
+       traffic)
    * - ``trk_commit_load``
      - small, full
      - one read miss per tracker with R held (exactly ``TRACKERS`` ARs and reads in flight), four
@@ -485,7 +486,25 @@ Tests
        kind (read, full and partial write, full and partial stash, reserved core opcode, read and
        reserved stash opcodes, misrouted read, write and stash) back to back, without and then with
        60% backpressure on responses and completions. Each class must return exactly one credit
-       per request, and the checker's credit rule holds throughout (see Credit returns)
+       per request, and the checker's credit rule holds throughout (see Credit returns). Between
+       the two parts, ten rounds of write-back entry frees (see Write-back entries freed together)
+   * - ``data_slot_enables``
+     - small
+     - six rounds of partial, then full-line, then partial writes and stashes over the same lines,
+       each step with every WB and ST slot taken at once (see Write data slots). Full-line writes
+       and stashes carry byte enables of all ones, all zeros or random. Every line is read back
+       after each step, and at least 4 full-line writes of each class must hit, allocate and go
+       through to memory, and 4 partial writes of each class must hit and go around
+   * - ``data_fill_order``
+     - small
+     - twelve rounds in which every tracker takes a read miss with a dirty victim to the four sets
+       of data bank 1 with R held, readers merge into half of them and a partial write and a
+       full-line stash wait behind them, then every fill is released at once, in random ID order
+       and with first beats ahead of second beats in every other round, with 0%, 30% or 60%
+       response backpressure. Then 24 rounds of one miss with a dirty victim behind 2 to 4 read
+       hits of the bank whose responses are held, released 40 to 47 cycles later. Every line is
+       read back after each round, and at least 24 tracker closes must come within 2 cycles of
+       the close before
 
 Victim cases
 ------------
@@ -635,6 +654,43 @@ skipped, and counted as skipped, within 8 cycles of a table commit of the reques
 in the set, for a quota requester that crossed its maximum in the window, and for a set with a tag
 parity error. RRIP order within a tier is not checked, because the model does not keep RRPV.
 
+A victim in the last tier needs a set in which every candidate is a line whose owner is at or under
+its minimum. With five partitions sharing the sets that is rare, and seed 1 of
+``victim_tiers_traffic`` checked 9 such victims in four phases, against a floor of 10, with no
+tier error. The design did not refuse or misplace any of them, so the stimulus was short, and the
+fifth phase was added. It checked 827 and 868 victims of that tier in seeds 1 and 2.
+
+Write data slots
+----------------
+
+A full-line write or stash replaces every byte of its line whatever its byte enables, and a partial
+one replaces only its enabled bytes (interface specification, section "Writes"). The data of a
+write waits in a slot of its class until the data bank has taken it, and a slot serves one write
+after another. The ports do not show which slot a write takes, so ``data_slot_enables`` takes every
+slot of the class in each step: it holds the completions (``cmp_stall_pct`` 100) until the BFM has
+sent every request and holds no credit, and releases them then. Because a write's credit comes back
+only after its completion, each of the ``WB_CREDITS`` (``ST_CREDITS``) writes of the step then sits
+in a slot of its own, and every write of the next step takes a slot whose last write was of the
+other kind. The test compares each read with what it wrote, and the checker compares every read
+and every write-back with the model. Full-line writes are sent with byte enables of all ones, all
+zeros and random bytes in turn, through the BFM knob ``full_be_as_given``.
+
+Write-back entries freed together
+---------------------------------
+
+An entry is freed once its B has arrived and no forward from it is left (interface specification,
+section "Trackers, write-back entries and memory"), and a read that waits for a write-around sends
+its AR only after that. ``trk_commit_load`` takes every entry with B held, half by full-line
+write-throughs, from which reads then forward with the responses held, and half by partial
+write-arounds, on which reads then wait, and two more full-line writes sleep for an entry. B is
+then released while read misses take trackers, and the responses are released between 5 cycles
+before and 4 cycles after it, round by round, so that a forward is read out in the cycle of
+another entry's B. The test reads ``wb_free`` and fails unless entries were freed in consecutive
+cycles at least once per round, two entries in one cycle at least once, and a tracker was
+allocated within 2 cycles of a free. After each round every line has been written to memory once,
+each write-around line read from memory once, and every entry is free. At the end, with B held,
+exactly ``WB_ENTRIES`` of ``WB_ENTRIES + 2`` write-throughs reach AXI.
+
 Credit returns
 --------------
 
@@ -755,7 +811,9 @@ Partition, stash, ingress and maintenance audit
 We went through the partition, stash, ingress and maintenance requirements and the interface
 specification item by item, and looked for a top-level test that checks each at the ports. Where
 none did, the
-test named in the second column was added for it.
+test named in the second column was added for it. The write-data path and the write-back entries
+were added to the audit when full-line writes began to be stored with every byte enable set and
+the fill buffers' bank write flags were registered a cycle ahead.
 
 .. list-table::
    :header-rows: 1
@@ -847,6 +905,18 @@ test named in the second column was added for it.
    * - completion bound
      - the checker's maintenance bound in every test, ``maint_bound``, ``maint_bound_urgent``,
        ``arb_weights``
+   * - a full-line write or stash replaces its whole line whatever its byte enables, also in a
+       slot whose last write was partial, on a hit, an allocation and a write-through
+     - ``data_slot_enables``
+   * - a partial write or stash after a full-line one in the same slot replaces only its enabled
+       bytes, on a hit and a write-around
+     - ``data_slot_enables``
+   * - fills of one data bank from several fill buffers written in order, also behind the read of
+       their victim while the bank queue pops back to back
+     - ``data_fill_order``
+   * - write-back entries freed in consecutive cycles and in one cycle, with reads waiting for
+       their B and misses taking trackers, every entry usable afterwards
+     - ``trk_commit_load``
 
 Items with no top-level check, or with a partial one:
 
@@ -907,7 +977,14 @@ than 16 bursts in flight):
 - victims checked in every tier, for requesters of every mode and for quota requesters at their
   maximum, under traffic (``victim_tiers_traffic``);
 - every tracker with its AR in flight, misses returned with ``RET_TRK_FULL``, and a read merged
-  or returned within 8 cycles after its fill's last R beat (``trk_commit_load``).
+  or returned within 8 cycles after its fill's last R beat (``trk_commit_load``);
+- write-back entries freed in consecutive cycles and two in one cycle, with a tracker allocated
+  within 2 cycles of a free (``trk_commit_load``);
+- every WB and ST slot taken at once by partial writes, then by full-line writes, then by partial
+  writes again, and full-line writes of each class hitting, allocating and going through
+  (``data_slot_enables``);
+- fills of one data bank closing back to back, and a fill waiting behind the read of its victim
+  (``data_fill_order``).
 
 Line and branch coverage
 ========================
