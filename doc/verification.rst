@@ -459,10 +459,12 @@ Tests
        keep the RD, WB and ST classes waiting on sets of the other tag and data banks, with
        ``ARB_WEIGHT`` 0xFFFF for the first 24. For the other 24 the weights are 0xFFF1, and each
        failed fill is held while 16 reads sent together with its AR wait, and released 100 to 179
-       cycles later, so that it meets reads that turn urgent. At most two picks of other classes
-       between the acceptance of each ``OP_FILL_ERR`` operation by ingress and its pick (see Class
-       IN priority), and at least half of the operations must arrive while the other classes were
-       picked in 15 of the 20 cycles before
+       cycles later, so that it meets reads that turn urgent. Then 32 more failed fills, each
+       released as 15 sleeping reads turn urgent in the same cycle (see Class IN priority). At
+       most two picks of other classes between the acceptance of each ``OP_FILL_ERR`` operation
+       by ingress and its pick, at least half of the operations must arrive while the other
+       classes were picked in 15 of the 20 cycles before, and at least two of the last 32 must
+       arrive while three or more reads are urgent
    * - ``victim_tiers_traffic``
      - small, 2 seeds
      - five partitions in modes off, way mask, quota and 3, with minimums and maximums that put
@@ -636,6 +638,25 @@ acceptance and before the class IN commit was picked after the acceptance. The s
 no figure for the cycles from acceptance to the first eligible cycle, so we allow two such picks.
 Without the priority an operation waits for the current class to use its weight of 15, or for the
 urgent reads of weight 1.
+
+Those urgent reads turn urgent one at a time, because they are accepted one per cycle, and each is
+picked in the cycle it turns urgent, so at most one is ever waiting and two picks of slack hide
+it. The last 32 operations therefore meet reads that turn urgent in the same cycle. Urgency counts
+eligible cycles, so reads that become eligible together and are not picked reach it together.
+Fifteen no-allocate read misses are returned with ``RET_TRK_FULL`` while every tracker is held,
+and the first tracker close wakes them all. A fifth reader of a line whose R is held is sent ahead
+of them, returned with ``RET_LINE_BUSY``, and woken by every write-back entry free, which
+no-allocate write-throughs on the WB class give every few cycles. As the oldest woken read it
+takes the picks that the RD class gets at weight 1 (``ARB_WEIGHT`` 0xFFF1), so the sleepers wait
+past the threshold together. The R of the failing read is held for its line alone and released
+124 to 155 cycles after the other fills, one cycle later in each round. The first tracker close
+comes about 8 cycles after the release of the other fills, and the failed fill is accepted about 8
+cycles after its R, so the acceptances sweep the cycle in which the sleepers turn urgent. An
+earlier version released it 96 to 127 cycles after the other fills, and every acceptance then came
+before that cycle (no operation met an urgent read). For each operation the test
+counts the sleepers not picked since the wake, once 130 cycles have passed since it (the threshold
+and two cycles to the first eligible cycle), and fails unless at least two operations met three
+or more.
 
 Victim tiers under traffic
 --------------------------
@@ -980,6 +1001,7 @@ than 16 bursts in flight):
   or returned within 8 cycles after its fill's last R beat (``trk_commit_load``);
 - write-back entries freed in consecutive cycles and two in one cycle, with a tracker allocated
   within 2 cycles of a free (``trk_commit_load``);
+- a class IN operation arriving while three or more reads are urgent (``in_priority``);
 - every WB and ST slot taken at once by partial writes, then by full-line writes, then by partial
   writes again, and full-line writes of each class hitting, allocating and going through
   (``data_slot_enables``);

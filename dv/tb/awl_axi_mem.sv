@@ -103,6 +103,7 @@ module awl_axi_mem
   bit hold_aw = 1'b0;
   bit hold_w = 1'b0;
   bit hold_r = 1'b0;
+  bit hold_r_lines[logic [LINE_W-1:0]];  // R held for these lines alone
   bit hold_b = 1'b0;
 
   // IMAGE AND ERROR LINES
@@ -238,7 +239,7 @@ module awl_axi_mem
     foreach (rq[i]) begin
       if (!seen[rq[i].id]) begin
         seen[rq[i].id] = 1'b1;
-        if (rq[i].ready_at <= cycle) cand.push_back(i);
+        if (rq[i].ready_at <= cycle && !hold_r_lines.exists(rq[i].line)) cand.push_back(i);
       end
     end
     if (cand.size() == 0) return -1;

@@ -1413,6 +1413,7 @@ module tb_top;
   bit busy_stop = 1'b0;
   bit busy_running = 1'b0;
   bit busy_reads = 1'b1;
+  logic [PID_W-1:0] busy_write_pid = '0;
 
   task automatic run_busy();
     busy_running = 1'b1;
@@ -1423,7 +1424,7 @@ module tb_top;
       else if (u_core.outstanding() < RD_CREDITS + WB_CREDITS + 16)
         u_core.send(OPC_WRITE_FULL, addr_of(
                     busy_write_lines[$urandom_range(busy_write_lines.size()-1)]), random_line(), '1,
-                    '0, SRC_W'($urandom_range(3)), -1, 0, last_id);
+                    busy_write_pid, SRC_W'($urandom_range(3)), -1, 0, last_id);
       if (u_stash.outstanding() < ST_CREDITS + 8)
         u_stash.send(OPC_WRITE_FULL, addr_of(
                      busy_stash_lines[$urandom_range(busy_stash_lines.size()-1)]), random_line(),
