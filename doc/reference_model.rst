@@ -39,6 +39,9 @@ What the model tracks
    * - ``CTRL`` (misroute enable, stash mode) and the maintenance range
      - APB writes
      - misroute decisions, stash rules, hints, maintenance matches
+   * - write-data slots held by committed writes (checker)
+     - the slot of each write commit, and ``o_slot_release`` of ``awl_data``
+     - credit returns
    * - trackers and their readers
      - ``trk_alloc`` and ``trk_merge``
      - AR matching, RRESP errors
@@ -148,9 +151,17 @@ awl slice interface specification, unless the register map is named.
        traffic")
      - Victim choice
    * - credit return
-     - a credit comes back only after its read has committed or been answered, or its write's
-       completion has been taken
+     - a read's credit comes back only after the read has committed or been answered. A write's or
+       stash's credit comes back only after its completion has been taken and its data has left
+       the ingress buffer, that is, after ``awl_data`` has released the slot named in its commit
+       record. A misrouted or illegal write never takes a slot, so its completion alone makes its
+       credit due.
      - Credits
+   * - slot release
+     - every release names the slot of a committed write whose data has not been taken, no write
+       commits with a slot that still holds the data of another, and every slot has been released
+       at quiescent points and at the end of the test
+     - Data banks
    * - occupancy
      - at quiescent points, the counters from the commit record equal the valid lines per owner in
        the tag rows. ``OCC`` reads are compared with the model when no request is in flight and
@@ -317,7 +328,8 @@ Not checked
   order at quiescent points from the ports.
 - The interrupt output, logs, event counters and register fields other than those named above.
 - The cycle in which a credit is returned, beyond the rule that it comes no earlier than its
-  request's commit or completion (test plan, section "Credit returns").
+  read's commit, or its write's completion and slot release (test plan, section "Credit
+  returns"). A credit in the same cycle as that completion or release is accepted.
 - Response order between banks.
 
 Status

@@ -204,6 +204,9 @@ module awl_checker
     bit                late;
     bit                ar_before;       // an AXI read of the line was in flight at acceptance
     bit                credit_due;      // committed or answered (read), completed (write)
+    bit                has_slot;        // committed write, its data in slot_id
+    int                slot_id;         // {class, slot}
+    bit                data_taken;      // slot released
   } req_t;
 
   req_t reqs[int];  // by {class, source, tag}
@@ -213,6 +216,20 @@ module awl_checker
   int seq_next;
   int credits_held[CLASSES];
   int credits_not_due[CLASSES];  // accepted requests whose credit may not come back yet
+
+  // WRITE DATA SLOTS
+  // A committed write holds the slot named in its commit record until awl_data releases it. A
+  // write completed before that keeps its credit not due, here, after its request has gone.
+  typedef struct {
+    int    key;
+    bit    completed;
+    cls_e  cls;
+    line_t line;
+  } slot_hold_t;
+
+  slot_hold_t slot_holds[int];  // by {class, slot}
+  int slot_releases;
+  int slot_late_releases;  // releases after the completion
 
   // WRITES SEEN AT THE PORTS
   typedef struct {
@@ -320,6 +337,8 @@ module awl_checker
     error_count = 0;
     cycle = 0;
     reads_checked = 0;
+    slot_releases = 0;
+    slot_late_releases = 0;
     writes_checked = 0;
     seq_next = 0;
     reset_seen = 1'b0;
@@ -339,6 +358,7 @@ module awl_checker
 
   function automatic void clear_state();
     reqs.delete();
+    slot_holds.delete();
     order_q.delete();
     hist.delete();
     hist_line.delete();
@@ -626,8 +646,10 @@ module awl_checker
              i_sreq_core);
   endfunction
 
-  // A read's credit is due once it has committed or been answered, a write's once its completion
-  // has been taken. The slice may return only due credits.
+  // A read's credit is due once it has committed or been answered. A write's is due once its
+  // completion has been taken and, when it committed, its slot has been released. A misrouted or
+  // illegal write never takes a slot, so its completion alone makes its credit due. The slice may
+  // return only due credits.
   function automatic void credit_due(int key);
     if (!reqs.exists(key) || reqs[key].credit_due) return;
     reqs[key].credit_due = 1'b1;
@@ -637,24 +659,52 @@ module awl_checker
   function automatic void check_credits_due();
     string waiting;
     int shown;
+    int in_slot;
     for (int k = 0; k < CLASSES; k++) begin
       if (credits_held[k] + credits_not_due[k] <= CREDITS[k]) continue;
       waiting = "";
       shown   = 0;
+      in_slot = 0;
       foreach (reqs[key]) begin
         if (int'(reqs[key].cls) == k && !reqs[key].credit_due && shown < 3) begin
           waiting = {
             waiting,
-            $sformatf("; %s accepted at cycle %0d", req_text(reqs[key]), reqs[key].accept_cycle)
+            $sformatf(
+                "; %s accepted at cycle %0d%s",
+                req_text(
+                    reqs[key]
+                ),
+                reqs[key].accept_cycle,
+                reqs[key].has_slot ? $sformatf(
+                    ", slot %0d %s",
+                    reqs[key].slot_id % (1 << SLOT_W),
+                    reqs[key].data_taken ? "released" : "held"
+                ) : ""
+            )
           };
           shown++;
         end
       end
+      foreach (slot_holds[id]) begin
+        if (int'(slot_holds[id].cls) == k && slot_holds[id].completed) begin
+          if (in_slot < 3)
+            waiting = {
+              waiting,
+              $sformatf(
+                  "; completed write of line %h still in slot %0d",
+                  slot_holds[id].line,
+                  id % (1 << SLOT_W)
+              )
+            };
+          in_slot++;
+        end
+      end
       fail("credit return", $sformatf(
-           "%s credit returned early: %0d held by the requester and %0d requests not yet committed or completed, %0d configured%s",
+           "%s credit returned early: %0d held by the requester and %0d requests not yet committed, completed or out of their slots (%0d completed with the data in the slot), %0d configured%s",
            cls_e'(k),
            credits_held[k],
            credits_not_due[k],
+           in_slot,
            CREDITS[k],
            waiting
            ));
@@ -829,9 +879,54 @@ module awl_checker
     r.committed = 1'b1;
     r.misroute = 1'b0;
     r.maybe_misroute = 1'b0;
+    if (r.cls != CLS_RD) begin
+      r.has_slot = 1'b1;
+      r.slot_id  = slot_id_of(r.cls, c.op.slot);
+      if (slot_holds.exists(r.slot_id))
+        fail("slot release", $sformatf(
+             "%s committed with slot %0d, which still holds the data of line %h",
+             req_text(
+                 r
+             ),
+             c.op.slot,
+             slot_holds[r.slot_id].line
+             ));
+      slot_holds[r.slot_id] = '{key: key, completed: 1'b0, cls: r.cls, line: r.line};
+    end
     reqs[key] = r;
     if (r.cls == CLS_RD) credit_due(key);
     return 1'b1;
+  endfunction
+
+  function automatic int slot_id_of(cls_e cls, logic [SLOT_W-1:0] slot);
+    return int'({cls[1:0], slot});
+  endfunction
+
+  // A release takes the data of the write that committed with that slot. Releases are taken
+  // before the commit of the same cycle, because awl_data never releases a slot in the cycle of
+  // its commit.
+  function automatic void monitor_slot_release();
+    int id;
+    slot_hold_t h;
+    if (!i_slot_release) return;
+    id = slot_id_of(i_slot_release_cls, i_slot_release_slot);
+    if (!slot_holds.exists(id)) begin
+      fail("slot release", $sformatf(
+           "%s slot %0d released, no committed write holds it",
+           i_slot_release_cls.name(),
+           i_slot_release_slot
+           ));
+      return;
+    end
+    h = slot_holds[id];
+    slot_holds.delete(id);
+    slot_releases++;
+    if (h.completed) begin
+      slot_late_releases++;
+      credits_not_due[int'(h.cls)]--;
+    end else if (reqs.exists(h.key)) begin
+      reqs[h.key].data_taken = 1'b1;
+    end
   endfunction
 
   function automatic bit reqs_maybe(int seq);
@@ -1022,7 +1117,9 @@ module awl_checker
     end
     writes_checked++;
     forget_order(r);
-    credit_due(key);
+    if (r.has_slot && !r.data_taken && slot_holds.exists(r.slot_id))
+      slot_holds[r.slot_id].completed = 1'b1;
+    else credit_due(key);
     reqs.delete(key);
   endfunction
 
@@ -1190,6 +1287,7 @@ module awl_checker
     monitor_write_data();
     if (o_hint_valid && i_hint_ready) u_model.hint(o_hint_core, o_hint_line);
     u_model.note_trk_free(i_trk_free);
+    monitor_slot_release();
     monitor_commit();
     u_model.hint_cycle(i_slot_release, i_slot_release_cls, int'(i_slot_release_slot),
                        o_hint_valid && i_hint_ready, o_hint_core, o_hint_line);
@@ -1276,6 +1374,13 @@ module awl_checker
     u_model.check_idle();
     foreach (reqs[k])
     fail("progress", $sformatf("%s still in flight at a quiescent point", req_text(reqs[k])));
+    foreach (slot_holds[id])
+    fail("slot release", $sformatf(
+         "%s slot %0d still holds the data of line %h at a quiescent point",
+         slot_holds[id].cls.name(),
+         id % (1 << SLOT_W),
+         slot_holds[id].line
+         ));
     for (int k = 0; k < CLASSES; k++) begin
       if (credits_held[k] != CREDITS[k])
         fail("credits", $sformatf(
@@ -1289,13 +1394,20 @@ module awl_checker
 
   task automatic finish_now();
     int waited = 0;
-    while (waited < DRAIN_CYCLES && reqs.size() > 0) begin
+    while (waited < DRAIN_CYCLES && (reqs.size() > 0 || slot_holds.size() > 0)) begin
       @(posedge i_clk);
       waited++;
     end
     foreach (reqs[k])
       fail("progress", $sformatf(
            "%s accepted at cycle %0d never answered", req_text(reqs[k]), reqs[k].accept_cycle));
+    foreach (slot_holds[id])
+      fail("slot release", $sformatf(
+           "%s slot %0d of line %h never released",
+           slot_holds[id].cls.name(),
+           id % (1 << SLOT_W),
+           slot_holds[id].line
+           ));
     if (maint_busy && !maint_late && cycle - maint_start > maint_bound())
       fail("maintenance bound", $sformatf(
            "command started in cycle %0d not seen complete after %0d cycles, bound %0d",
@@ -1313,6 +1425,8 @@ module awl_checker
     $display("CHECKER: %0d reads, %0d writes, %0d commits, %0d write-backs, %0d hints checked",
              reads_checked, writes_checked, u_model.commits_seen, u_model.write_backs_checked,
              u_model.hints_checked);
+    $display("CHECKER: %0d slot releases, %0d of them after the write's completion", slot_releases,
+             slot_late_releases);
     $display(
         "CHECKER: %0d hint merges (%0d into the leaving head), %0d drops (%0d while the head left)",
         u_model.hint_merges, u_model.hint_edge_merges, u_model.hint_drops, u_model.hint_edge_drops);
