@@ -125,9 +125,13 @@ awl slice interface specification, unless the register map is named.
      - Errors
    * - way mask
      - every allocation lies inside the live way mask in modes way mask and quota. No allocation
-       for a no-allocate partition (stashes excepted). In mode off a read miss or a full-line core
-       write miss allocates.
-     - Partitions
+       for a no-allocate partition (stashes excepted). A read miss, or a full-line write or stash
+       miss, that commits without a way must have a reason the specification gives: a no-allocate
+       partition (not for a stash), an empty mask in modes way mask and quota, a quota requester at
+       its maximum with no own line in the mask's ways of the set, or for a stash, stash mode off or
+       a partition at or over its maximum. Otherwise it must allocate, in every mode (see Misses
+       without allocation).
+     - Partitions, Stashes
    * - quota
      - in quota mode an allocation that adds a line leaves the partition at most 6 lines over its
        maximum. No stash allocates at or over the maximum plus that margin.
@@ -238,6 +242,24 @@ its inputs. It accepts either outcome for a few cycles after a change, as follow
    * - quota margin
      - 6 lines
      - the bound stated by the specification
+
+Misses without allocation
+=========================
+
+The model judges every read miss that allocates a tracker without a way, and every full-line write
+or stash miss that is written through, against the reasons listed under the way mask check. It
+uses the live table entry and the set as the model holds it at the commit, with two allowances:
+
+- A requester counts as at its maximum when its occupancy was at or over the maximum at the start
+  of any of the last 8 cycles, because the at-maximum flag is registered from the counters.
+- A quota requester at its maximum whose own lines in the mask's ways may all be held by open
+  trackers (installed or seen busy within the last 8 cycles) is not judged. The specification has
+  such a request sleep until a tracker of the set closes and choose again, and the model does not
+  know exactly when a way stops being held.
+
+A miss within 8 cycles of a table commit of its partition, and a quota case in a set with a tag
+parity error, are skipped and counted as skipped. The summary prints the misses checked by reason
+and by the requester's mode.
 
 Maintenance bound
 =================

@@ -1394,6 +1394,7 @@ module awl_checker
 
   task automatic finish_now();
     int waited = 0;
+    int bypass_checked;
     while (waited < DRAIN_CYCLES && (reqs.size() > 0 || slot_holds.size() > 0)) begin
       @(posedge i_clk);
       waited++;
@@ -1435,6 +1436,13 @@ module awl_checker
         u_model.victim_checks, u_model.victim_tiers[0], u_model.victim_tiers[1],
         u_model.victim_tiers[2], u_model.victim_tiers[3], u_model.victim_tiers[4],
         u_model.victim_skips);
+    bypass_checked = 0;
+    for (int kind = 0; kind < 4; kind++) bypass_checked += u_model.bypass_counts[kind];
+    $display(
+        "CHECKER: %0d misses without allocation checked (%0d no-allocate, %0d empty mask, %0d quota without own line, %0d stash; modes off %0d, way mask %0d, quota %0d), %0d skipped",
+        bypass_checked, u_model.bypass_counts[0], u_model.bypass_counts[1],
+        u_model.bypass_counts[2], u_model.bypass_counts[3], u_model.bypass_modes[0],
+        u_model.bypass_modes[1], u_model.bypass_modes[2], u_model.bypass_counts[4]);
     $display("CHECKER: %0d errors, %0d in the model", error_count, u_model.error_count);
     foreach (check_errors[name]) $display("CHECKER:   %s %0d", name, check_errors[name]);
     foreach (u_model.check_errors[name])

@@ -190,6 +190,18 @@ module awl_ref_model
   int victim_tiers[5];  // checked victims by tier, and 4 for requesters at their maximum
   int victim_modes[3];  // checked victims by the requester's enforcement mode
 
+  // MISSES WITHOUT ALLOCATION
+  typedef enum int {
+    BYPASS_POLICY,   // no-allocate partition
+    BYPASS_MASK,     // empty mask
+    BYPASS_QUOTA,    // quota requester at its maximum, no own line in the mask's ways of the set
+    BYPASS_STASH,    // stash mode off, or stash at or over its maximum
+    BYPASS_SKIPPED,  // table commit window, parity error, or own lines maybe held
+    BYPASS_KINDS
+  } bypass_e;
+  int bypass_counts[BYPASS_KINDS];
+  int bypass_modes[3];  // checked misses without allocation by the requester's enforcement mode
+
   longint now;
   int commits_seen;
   int write_backs_checked;
@@ -329,6 +341,8 @@ module awl_ref_model
     victim_skips = 0;
     victim_tiers = '{0, 0, 0, 0, 0};
     victim_modes = '{0, 0, 0};
+    bypass_counts = '{default: 0};
+    bypass_modes = '{0, 0, 0};
     trace_on = $value$plusargs("CHK_TRACE=%h", trace_line);
     inst_next = 0;
     reset_state();
@@ -501,6 +515,73 @@ module awl_ref_model
            ));
     if (is_stash && req_mode == STASH_OFF && req_mode_alt == STASH_OFF)
       fail("stash", $sformatf("line %h allocated by a stash with stash mode off", c.op.line));
+  endfunction
+
+  // A miss that may allocate must allocate. It goes without only for a no-allocate partition
+  // (stashes excepted), an empty mask, a quota requester at its maximum with no own line in the
+  // mask's ways of the set, or a stash with stash mode off or at or over its maximum. The at
+  // maximum flag may be as old as the flag window. A quota requester at its maximum whose own
+  // lines may all be held is not judged, because it sleeps when they are.
+  function automatic void check_bypass(commit_t c, int set, bit is_stash, string what);
+    int pid = int'(c.op.pid);
+    part_entry_t entry = live[pid];
+    bit mask_empty;
+    bit at_max;
+    bit own_free;
+    bit own_held;
+    bypass_e kind;
+    if (set >= SETS) return;
+    if (table_window(pid)) begin
+      bypass_counts[BYPASS_SKIPPED]++;
+      return;
+    end
+    mask_empty = 1'b1;
+    for (int w = 0; w < WAYS; w++) begin
+      if (entry_allows_way(entry, w)) mask_empty = 1'b0;
+    end
+    at_max = 1'b0;
+    for (int k = 0; k <= FLAG_WINDOW; k++) begin
+      if (occ_hist[k][pid] >= int'(entry.max_lines)) at_max = 1'b1;
+    end
+    own_free = 1'b0;
+    own_held = 1'b0;
+    for (int w = 0; w < WAYS; w++) begin
+      if (!entry_allows_way(entry, w) || !view_valid[set][w] || view_owner[set][w] != c.op.pid)
+        continue;
+      if (way_maybe_held(set, w)) own_held = 1'b1;
+      else own_free = 1'b1;
+    end
+
+    kind = BYPASS_KINDS;
+    if (is_stash && (req_mode == STASH_OFF || req_mode_alt == STASH_OFF || at_max))
+      kind = BYPASS_STASH;
+    else if (!is_stash && entry.no_alloc) kind = BYPASS_POLICY;
+    else if (mask_empty) kind = BYPASS_MASK;
+    else if (entry.mode == ENF_QUOTA && at_max && !own_free) begin
+      kind = own_held ? BYPASS_SKIPPED : BYPASS_QUOTA;
+      for (int w = 0; w < WAYS; w++) begin
+        if (view_suspect[set][w]) kind = BYPASS_SKIPPED;
+      end
+    end
+    if (kind != BYPASS_KINDS) begin
+      bypass_counts[kind]++;
+      if (kind != BYPASS_SKIPPED) bypass_modes[int'(entry.mode)]++;
+      return;
+    end
+    bypass_modes[int'(entry.mode)]++;
+    fail("way mask", $sformatf(
+         "%s of %h, pid %0d mode %s mask %h occupancy %0d maximum %0d: may allocate, no way installed:%s",
+         what,
+         c.op.line,
+         pid,
+         entry.mode.name(),
+         entry.way_mask,
+         occ[pid],
+         entry.max_lines,
+         set_text(
+             set
+         )
+         ));
   endfunction
 
   // VICTIM CHOICE
@@ -899,11 +980,7 @@ module awl_ref_model
       inst_trk[inst] = t;
       // The victim is checked against the ways held before this allocation.
       if (c.trk_has_way) install(c, set, int'(c.way), 1'b0, 1'b0, exp);
-      else if (live[c.op.pid].mode == ENF_OFF && !live[c.op.pid].no_alloc && !table_window(
-              int'(c.op.pid)
-          ))
-        fail("way mask", $sformatf(
-             "read miss of %h, pid %0d may allocate, no way installed", line, c.op.pid));
+      else check_bypass(c, set, 1'b0, "read miss");
       trk_way_valid[t] = c.trk_has_way;
       trk_set[t] = set;
       trk_way[t] = int'(c.way);
@@ -971,12 +1048,7 @@ module awl_ref_model
         exp.wb = 1'b1;
         exp.wb_kind = full ? WB_THROUGH : WB_AROUND;
         exp.wb_line = line;
-        if (!is_stash && full && !live[c.op.pid].no_alloc && live[c.op.pid].mode == ENF_OFF &&
-            !table_window(
-                int'(c.op.pid)
-            ))
-          fail("way mask", $sformatf(
-               "full write miss to %h, pid %0d may allocate, written through", line, c.op.pid));
+        if (full) check_bypass(c, set, is_stash, is_stash ? "full stash miss" : "full write miss");
         if (c.wb_alloc && c.wb_line == line) push(line, LQ_WB, int'(c.wb));
       end
     end
