@@ -60,10 +60,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # FLOORPLAN AND PLACEMENT
 # awl_data_rsp has about one port per cell, so its die is sized for its pins.
 AWL_UTILIZATION_awl_data_rsp = 8
-# The line buffer RAMs of awl_data_fill (24) and awl_data_store (14) with their 7 um halos take
-# more area than a die sized at 40% holds (MPL-0065), so these dies are sized for the halos.
+# The line buffer RAMs of awl_data_fill (24), awl_data_store (14) and awl_ingress (28) with their
+# 7 um halos take more area than a die sized at 40% holds (MPL-0065 and MPL-0040), so these dies
+# are sized for the halos.
 AWL_UTILIZATION_awl_data_fill = 18
 AWL_UTILIZATION_awl_data_store = 18
+AWL_UTILIZATION_awl_ingress = 25
 export CORE_UTILIZATION = $(or $(AWL_UTILIZATION_$(AWL_TOP)),40)
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.55
