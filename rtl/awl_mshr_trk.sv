@@ -82,6 +82,7 @@ module awl_mshr_trk
   logic [PID_W-1:0] pid_r[TRACKERS];
   logic [WB_IDX_W-1:0] wait_r[TRACKERS];
   logic [TRACKERS-1:0] err_r;
+  logic [TRACKERS-1:0] fields_load;  // trackers taking the commit fields
 
   // PAYLOAD RAM
   logic payload_wr_en;
@@ -322,9 +323,11 @@ module awl_mshr_trk
   // TRACKER FIELDS
   // Every free tracker takes the commit fields in every cycle, and only the allocated one keeps
   // them. The load enable then waits for neither the tracker index nor the commit outcome.
+  assign fields_load = ~open;
+
   always_ff @(posedge i_clk) begin
     for (int t = 0; t < TRACKERS; t++) begin
-      if (!open[t]) begin
+      if (fields_load[t]) begin
         line_r[t]    <= i_commit.op.line;
         set_r[t]     <= i_commit.set[SET_W-1:0];
         way_r[t]     <= i_commit.way;

@@ -13,6 +13,7 @@ module awl_mshr_tb;
   localparam int LINE_POOL = 2 * TRACKERS + 8;
   localparam int DRAIN_LIMIT = 20000;
   localparam int REPORT_LIMIT = 20;
+  localparam int FIELD_BITS = LINE_W + SET_W + WAY_IDX_W + 1 + PID_W + WB_IDX_W;
 
   // MODEL TYPES
   typedef enum int {
@@ -135,6 +136,9 @@ module awl_mshr_tb;
   int                          merge_count;
   int                          fwd_count;
   int                          err_op_count;
+  longint                      load_cycles;
+  longint                      load_enabled;
+  longint                      load_toggled;
 
   // KNOBS, PERCENT
   bit                          gen_on;
@@ -985,6 +989,40 @@ module awl_mshr_tb;
     if (busy > max_wb_busy) max_wb_busy = busy;
   endtask
 
+  // TRACKER FIELD LOADS
+  // Counts the tracker field flops that are enabled in each cycle and the ones that change at
+  // the edge, read from the tracker table, for the power figures of the unit.
+  logic [FIELD_BITS-1:0] load_prev[TRACKERS];
+
+  function automatic logic [FIELD_BITS-1:0] load_fields(int t);
+    return {
+      u_dut.u_trk.line_r[t],
+      u_dut.u_trk.set_r[t],
+      u_dut.u_trk.way_r[t],
+      u_dut.u_trk.has_way_r[t],
+      u_dut.u_trk.pid_r[t],
+      u_dut.u_trk.wait_r[t]
+    };
+  endfunction
+
+  task automatic count_loads();
+    logic [FIELD_BITS-1:0] fields;
+    load_cycles++;
+    load_enabled += longint'($countones(u_dut.u_trk.fields_load)) * FIELD_BITS;
+    for (int t = 0; t < TRACKERS; t++) begin
+      fields = load_fields(t);
+      load_toggled += longint'($countones(fields ^ load_prev[t]));
+      load_prev[t] = fields;
+    end
+  endtask
+
+  task automatic clear_loads();
+    load_cycles  = 0;
+    load_enabled = 0;
+    load_toggled = 0;
+    for (int t = 0; t < TRACKERS; t++) load_prev[t] = load_fields(t);
+  endtask
+
   // ONE CYCLE
   // Tests ask for cycles through step(), and one process runs the model for each. Verilator
   // inlines every timed task at each call, so calling the model body directly from the tests
@@ -998,6 +1036,7 @@ module awl_mshr_tb;
       check_outputs();
       drive_inputs();
       #1;
+      count_loads();
       update_model();
       @(negedge clk);
       cycle++;
@@ -1064,6 +1103,7 @@ module awl_mshr_tb;
     merge_count  = 0;
     fwd_count    = 0;
     err_op_count = 0;
+    clear_loads();
   endtask
 
   task automatic drain();
@@ -1227,6 +1267,10 @@ module awl_mshr_tb;
     end
     $display("  %0d AR, %0d AW, %0d fills, %0d merges, %0d forwards, peak %0d trackers %0d entries",
              ar_count, aw_count, fill_count, merge_count, fwd_count, max_trk_busy, max_wb_busy);
+    $display(
+        "  tracker field flops per cycle: %0.1f enabled, %0.2f toggled, of %0d, over %0d cycles",
+        real'(load_enabled) / real'(load_cycles), real'(load_toggled) / real'(load_cycles),
+        TRACKERS * FIELD_BITS, load_cycles);
     end_test(name);
   endtask
 
