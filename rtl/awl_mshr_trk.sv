@@ -321,9 +321,10 @@ module awl_mshr_trk
   assign o_evt_close = evt_close_r;
 
   // TRACKER FIELDS
-  // Every free tracker takes the commit fields in every cycle, and only the allocated one keeps
-  // them. The load enable then waits for neither the tracker index nor the commit outcome.
-  assign fields_load = ~open;
+  // Only the allocated tracker loads the commit fields. A load into every free tracker switched
+  // most of the table whenever the commit bus changed. The enable is the decode that sets new_r,
+  // so it stays out of the next-state logic.
+  assign fields_load = hit_alloc & ~open;
 
   always_ff @(posedge i_clk) begin
     for (int t = 0; t < TRACKERS; t++) begin
