@@ -72,17 +72,18 @@ next-state logic:
   at ``TRK_FREE`` reads as ``TRK_WAIT_WB`` or ``TRK_AR_PEND``. Every reader of the state (the
   searches, ``o_trk_free``, ``o_trk_sealed``, the picks and the next-state logic) uses this
   decode, so the ports see the same cycle as before.
-- Every free tracker loads the line, set, way, partition and write-back reference of the commit
-  in every cycle, and only the allocated one keeps them. The load enable is the free state
-  alone. A free tracker also holds a reader count of one.
+- Only the allocated tracker loads the line, set, way, partition and write-back reference of the
+  commit. Its load enable is its bit of the allocation decode that sets ``new_r``, and the
+  enable never passes through the next-state logic. A free tracker also holds a reader count of
+  one.
 - The wait decision compares the commit's line with every write-back entry and then selects
   entry ``wb_ref``, so the late ``wb_ref`` selects one bit rather than a line address.
 
-So the tracker index, ``trk_alloc`` and ``ret`` of an allocation reach one flop per tracker
-through the index decode, and a merge reaches the reader count through one multiplexer. The
-``OP_FILL_ERR`` commit still closes its tracker through ``state_r``, because its tracker and
-opcode are taken from the operation, which the tag pipeline does not change when it returns the
-operation, so only ``ret`` is late there.
+So the tracker index, ``trk_alloc`` and ``ret`` of an allocation reach the ``new_r`` bit and the
+field flops of one tracker through the index decode, and a merge reaches the reader count through
+one multiplexer. The ``OP_FILL_ERR`` commit still closes its tracker through ``state_r``, because
+its tracker and opcode are taken from the operation, which the tag pipeline does not change when
+it returns the operation, so only ``ret`` is late there.
 
 A new tracker with ``trk_wait_wb`` waits only when entry ``wb_ref`` still holds its line and is
 not freed in the commit cycle. The entry may have been freed, and even taken for another line,
@@ -295,7 +296,8 @@ before placement), before and after the payload RAM. The two ``fakeregfile_64x64
 payload RAM are counted as two cells. ``awl_mshr`` has not been laid out. With the payload split
 in two RAMs and the allocation flags of section "Trackers", ``make pnr-synth-awl_mshr`` gives
 46,009 cells and 6,149 flops for ``awl_mshr`` (64 flags and ``new_wait_r`` added), still on two
-macros.
+macros. With the field load of section "Commit field loads" it gives 46,455 cells and the same
+flops.
 
 Commit timing
 =============
@@ -339,6 +341,107 @@ Taking the record's arrival in the full slice as 776 ps, where the last failing 
 assumes the unit's part of the path is the same in the full slice. The full-size ``make synth``
 has not been run on this RTL.
 
+Commit field loads
+==================
+
+Each tracker keeps the commit fields that it needs in flops: line (42 bits), set (8 at 256 sets,
+11 at 2,048), way, way flag, partition and write-back reference, 64 flops at 256 sets and 67 at
+2,048. At first every free tracker loaded them from the commit record in every cycle, with the
+free state as the only enable. That enable is early, but the load follows the commit bus in every
+free tracker, up to 4,096 flops at 256 sets whenever the bus changes. The load is now enabled by
+the tracker's bit of ``hit_alloc`` (``valid``, ``ret``, ``trk_alloc`` and the decode of ``trk``)
+and its free state, so at most one tracker loads per cycle, and only on an allocation.
+
+We weighed three ways to qualify the load:
+
+- ``valid`` alone. Every free tracker still loads on every commit, and the late ``valid`` reaches
+  every field flop through 64 enables.
+- The tracker that the free-list pick can allocate next. The pick is made at P3 in the tag
+  pipeline (``awl_tagpipe_resv``) and reaches this unit as ``trk`` of the commit, so decoding
+  ``trk`` is the exact form of it, and a copy of the pick here would add logic without saving
+  more.
+- ``hit_alloc``, which was chosen. It is the decode that already sets ``new_r``, each of its bits
+  drives one tracker's field flops, and no enable passes through the next-state logic.
+
+The table compares the RTL before and after the change. The timing is from
+``make pnr-synth-awl_mshr BUILD_DIR=build`` followed by the flow's ``run`` target with
+``scripts/synth_timing.tcl``, as in section "Commit timing". The paths into the field flops were
+reported in the same database with ``find_timing_paths -to`` on the ``line_r``, ``set_r``,
+``way_r``, ``has_way_r``, ``pid_r`` and ``wait_r`` flops of ``u_trk``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit synthesis at 256 sets
+     - Free trackers load
+     - Allocated tracker loads
+   * - Worst slack, ps
+     - 548
+     - 544
+   * - Worst path
+     - ``i_commit`` to the reader write mask, 885 ps in the unit
+     - the same, 889 ps in the unit
+   * - Worst path into the field flops
+     - not reported (enable from registers)
+     - slack 995, 469 ps in the unit
+   * - Cells
+     - 46,009
+     - 46,455
+   * - Flops
+     - 6,149
+     - 6,149
+
+The field enable is buffered by synthesis and is not the worst path, and the worst path is the
+same as before. With the record arriving at 776 ps in the full slice, as estimated in section
+"Commit timing", the unit would keep about 370 ps. Synthesis gives 446 more cells, which we
+did not break down further.
+
+The unit testbench counts, in every cycle of its two random tests, the field flops whose enable is
+set and the field flops that change at the clock edge. It reads ``fields_load`` and the field
+registers of ``u_trk`` through the hierarchy. The figures below are averages per cycle from
+``dv/unit/mshr/run.sh`` at seed 1 with ``COVERAGE=0``, in configurations ``pnr_macro`` (256 sets,
+4,096 field flops) and ``full`` (2,048 sets, 4,288 field flops).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test and configuration
+     - Enabled, before
+     - Enabled, after
+     - Toggled, before
+     - Toggled, after
+   * - ``random_light``, ``pnr_macro``
+     - 3,506.2
+     - 21.4
+     - 1,452.08
+     - 4.13
+   * - ``random_crowd``, ``pnr_macro``
+     - 1,543.6
+     - 16.7
+     - 457.15
+     - 2.98
+   * - ``random_light``, ``full``
+     - 3,670.5
+     - 22.4
+     - 1,512.67
+     - 4.15
+   * - ``random_crowd``, ``full``
+     - 1,615.9
+     - 17.5
+     - 469.64
+     - 2.98
+
+The testbench puts random fields on commits that are not valid or are returned, while the tag
+pipeline drives an idle record as zero. The toggle counts before the change are therefore higher
+than the tag pipeline would cause. The enabled counts do not depend on this. In ``random_crowd``
+most trackers are busy for half the test, so fewer of them loaded before the change.
+
+The fields of a tracker that has not been allocated since reset now keep their power-up values,
+where before they followed the commit record from the first cycle of reset. No reader uses them:
+the searches are qualified by the open state, and AR, the invalidate and the read error report
+register their reads only for an open tracker. ``make netlist-check``, which starts the netlist from X,
+has not been run on this RTL.
+
 Unit testbench
 ==============
 
@@ -347,7 +450,8 @@ tests on a fixed seed. The testbench plays the tag pipeline, ``awl_axi`` and ``a
 behavioural model of the trackers and entries. It checks every registered output in every cycle,
 the search results, every presented request and every fill command field, and it drains all work
 at the end of each test. Commits that are returned or not valid carry random fields, which the
-unit must ignore.
+unit must ignore. The random tests also print the field flop counts of section "Commit field
+loads".
 
 .. list-table::
    :header-rows: 1
@@ -392,8 +496,8 @@ one below the bound.
    * - ``crowded_requests``
      - requests held until picked, 20% new requests, advance in 30%
 
-Results of ``dv/unit/mshr/run.sh`` (seed 1, ``COVERAGE=0``) on the RTL with the allocation flags
-and the two payload RAMs:
+Results of ``dv/unit/mshr/run.sh`` (seed 1, ``COVERAGE=0``) on the RTL with the field load of
+section "Commit field loads":
 
 .. list-table::
    :header-rows: 1
