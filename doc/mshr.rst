@@ -528,14 +528,24 @@ The tracker testbench reads the fill command at the unit port, so it checks the 
 output hold and masked writes through every fill. ``pnr_macro`` builds it at the layout size with
 the synthesis copy of ``awl_ram_2p`` on the ``fakeregfile`` models, so each payload RAM runs on
 one ``fakeregfile_64x64`` model there. The other sizes use the behavioural wrapper. Seeds 2 to 9
-were run only before the payload RAM. ``make lint`` and ``make elab`` pass on the current RTL, and
-the unit's synthesis figures are in sections "Size" and "Commit timing" above. On the current RTL
-the formal tasks ``trk``, ``trk_cover``, ``wb`` and ``wb_cover`` of ``formal/awl.sby`` passed, and
-25 top-level runs passed with ``COVERAGE=0`` (``smoke_paths`` at both sizes, ``random_traffic``
-seeds 1 to 4, ``reset_mid_traffic`` at both sizes, every ``cex_*`` and ``review_*`` test,
-``corner_wb_read_race``, ``corner_read_wb_buffer`` and ``axi_errors``). ``random_traffic_full``,
-``corner_fill_interleave``, the performance tests, the ``progress`` tasks and the mutant rows of
-this unit have not been run on it.
+were run only before the payload RAM. The unit's synthesis figures are in sections "Size",
+"Commit timing" and "Commit field loads" above.
+
+On the RTL with the field load of section "Commit field loads", ``make lint`` and ``make elab``
+passed, the formal
+tasks ``trk`` and ``trk_cover`` passed (``make formal FORMAL_TASKS="trk trk_cover"``), and 21
+top-level runs at the small size passed with ``COVERAGE=0``: ``smoke_paths``, ``random_traffic``
+seeds 1 to 4, ``reset_mid_traffic`` seeds 1 and 2, ``trk_commit_load``, and every ``cex_*`` and
+``review_*`` test. The full-size top-level runs, the corner and performance tests, the ``wb`` and
+``progress`` tasks, ``make netlist-check`` and the full-size ``make synth`` were not run on it.
+The two mutant rows of ``awl_mshr_trk.sv`` that moved (``M07`` and ``M10``) point at their new
+lines, and since their text is unchanged they were not run again.
+
+The paragraphs below are from earlier RTL. With the allocation flags and the two payload RAMs,
+``make lint`` and ``make elab`` passed, the formal tasks ``trk``, ``trk_cover``, ``wb`` and
+``wb_cover`` passed, and 25 top-level runs passed with ``COVERAGE=0`` (``smoke_paths`` at both
+sizes, ``random_traffic`` seeds 1 to 4, ``reset_mid_traffic`` at both sizes, every ``cex_*`` and
+``review_*`` test, ``corner_wb_read_race``, ``corner_read_wb_buffer`` and ``axi_errors``).
 
 With the single payload RAM, the top-level tests that exercise the trackers passed at seed 1 with
 ``COVERAGE=0`` (``dv/run_tests.sh smoke_paths random_traffic corner_wb_read_race
