@@ -439,8 +439,11 @@ most trackers are busy for half the test, so fewer of them loaded before the cha
 The fields of a tracker that has not been allocated since reset now keep their power-up values,
 where before they followed the commit record from the first cycle of reset. No reader uses them:
 the searches are qualified by the open state, and AR, the invalidate and the read error report
-register their reads only for an open tracker. ``make netlist-check``, which starts the netlist from X,
-has not been run on this RTL.
+register their reads only for an open tracker. We simulated the netlist of
+``make pnr-synth-awl_mshr`` once in Icarus with the platform's cell models, started from X, with a
+search in every cycle and one allocation after reset. Every control output of ``awl_mshr`` was
+known after reset. That harness is not part of the repository, and ``make netlist-check``, which
+starts the whole slice from X, has not been run on this RTL.
 
 Unit testbench
 ==============
