@@ -82,6 +82,7 @@ module awl_mshr_trk
   logic [PID_W-1:0] pid_r[TRACKERS];
   logic [WB_IDX_W-1:0] wait_r[TRACKERS];
   logic [TRACKERS-1:0] err_r;
+  logic [TRACKERS-1:0] fields_load;  // trackers taking the commit fields
 
   // PAYLOAD RAM
   logic payload_wr_en;
@@ -320,11 +321,14 @@ module awl_mshr_trk
   assign o_evt_close = evt_close_r;
 
   // TRACKER FIELDS
-  // Every free tracker takes the commit fields in every cycle, and only the allocated one keeps
-  // them. The load enable then waits for neither the tracker index nor the commit outcome.
+  // Only the allocated tracker loads the commit fields. A load into every free tracker switched
+  // most of the table whenever the commit bus changed. The enable is the decode that sets new_r,
+  // so it stays out of the next-state logic.
+  assign fields_load = hit_alloc & ~open;
+
   always_ff @(posedge i_clk) begin
     for (int t = 0; t < TRACKERS; t++) begin
-      if (!open[t]) begin
+      if (fields_load[t]) begin
         line_r[t]    <= i_commit.op.line;
         set_r[t]     <= i_commit.set[SET_W-1:0];
         way_r[t]     <= i_commit.way;
