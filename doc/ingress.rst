@@ -397,6 +397,10 @@ entry, whose free output was taken from that next state, and then through the po
 and the add of the WB counter. One net after the opcode decode drives 17 to 19 loads unbuffered
 and took about 475 ps of it. With the free registered, that path ends at ``free_now_r`` in
 ``awl_ingress_credit`` with +144 ps, and the counters are fed only by flops and the reset.
+At full size (``make synth``, eighth run) that endpoint still failed by 3 ps, since the next state
+of the entry stayed on the path. The counter now takes a free as the difference between the free
+vector and its copy of the previous cycle, so the path starts at the entry state flops. A credit
+still leaves at the same cycle as before.
 
 In both runs the hold check before clock tree synthesis showed -7 ps (TNS -7,633 ps), which the
 credit change does not touch. ``scripts/synth_timing.tcl`` stops at its section of worst paths by

@@ -136,7 +136,6 @@ module awl_ingress
 
   // ENTRY STATE VECTORS
   logic [ENTRIES-1:0] free_vec;
-  logic [ENTRIES-1:0] free_now;
   logic [ENTRIES-1:0] open_vec;  // accepted, not yet committed
   logic [ENTRIES-1:0] tail_vec;
   logic [ENTRIES-1:0] eligible;
@@ -434,7 +433,6 @@ module awl_ingress
       .o_eligible         (eligible),
       .o_bank_idle        (bank_idle),
       .o_free             (free_vec),
-      .o_free_now         (free_now),
       .o_open             (open_vec),
       .o_tail             (tail_vec),
       .o_woken            (woken_vec),
@@ -572,14 +570,13 @@ module awl_ingress
       .MASK_WB   (MASK_WB),
       .MASK_ST   (MASK_ST)
   ) u_credit (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_run     (run_r),
-      .i_free    (free_vec),
-      .i_free_now(free_now),
-      .o_crd_rd  (o_crd_rd),
-      .o_crd_wb  (o_crd_wb),
-      .o_crd_st  (o_crd_st)
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_run   (run_r),
+      .i_free  (free_vec),
+      .o_crd_rd(o_crd_rd),
+      .o_crd_wb(o_crd_wb),
+      .o_crd_st(o_crd_st)
   );
 
   // RESERVATIONS

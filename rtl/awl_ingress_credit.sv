@@ -16,7 +16,6 @@ module awl_ingress_credit
 
     // ENTRIES
     input logic [ENTRIES-1:0] i_free,
-    input logic [ENTRIES-1:0] i_free_now,
 
     // CREDIT RETURNS
     output logic o_crd_rd,
@@ -39,21 +38,24 @@ module awl_ingress_credit
   logic [CREDIT_CLASSES-1:0][CREDIT_W-1:0] freed;
   logic [CREDIT_CLASSES-1:0]               return_now;
   logic [CREDIT_CLASSES-1:0]               crd_r;
-  logic [       ENTRIES-1:0]               free_now_r;  // entries freed in the previous cycle
+  logic [       ENTRIES-1:0]               free_r;  // free vector of the previous cycle
+  logic [       ENTRIES-1:0]               became_free;
 
-  // A free is counted one cycle late. The free of an entry is decided from the port inputs of the
-  // same cycle, and their decode, the population count and the add did not fit in one cycle.
+  // A free is counted in the first cycle that the entry is free, from the free vector and its
+  // registered copy, and not from the next state of the entry. That state depends on port inputs
+  // of the same cycle, and their decode, the population count and the add did not fit in one cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      free_now_r <= '0;
+      free_r <= '1;
     end else begin
-      free_now_r <= i_free_now & (MASK_RD | MASK_WB | MASK_ST);
+      free_r <= i_free;
     end
   end
 
-  assign freed[0] = count_ones(free_now_r & MASK_RD);
-  assign freed[1] = count_ones(free_now_r & MASK_WB);
-  assign freed[2] = count_ones(free_now_r & MASK_ST);
+  assign became_free = i_free & ~free_r;
+  assign freed[0] = count_ones(became_free & MASK_RD);
+  assign freed[1] = count_ones(became_free & MASK_WB);
+  assign freed[2] = count_ones(became_free & MASK_ST);
 
   always_comb begin
     for (int c = 0; c < CREDIT_CLASSES; c++) begin
@@ -84,9 +86,9 @@ module awl_ingress_credit
   logic [CREDIT_CLASSES-1:0][CREDIT_W-1:0] in_use;
 
   // A free counted late stays in the sum until it is owed.
-  assign in_use[0] = count_ones((~i_free | free_now_r) & MASK_RD);
-  assign in_use[1] = count_ones((~i_free | free_now_r) & MASK_WB);
-  assign in_use[2] = count_ones((~i_free | free_now_r) & MASK_ST);
+  assign in_use[0] = count_ones((~i_free | became_free) & MASK_RD);
+  assign in_use[1] = count_ones((~i_free | became_free) & MASK_WB);
+  assign in_use[2] = count_ones((~i_free | became_free) & MASK_ST);
 
   property p_rd_credits;
     @(posedge i_clk) disable iff (!i_rst_n) (owed_r[0] + in_use[0]) <= CREDIT_W'(RD_CREDITS);

@@ -62,7 +62,6 @@ module awl_ingress_entry
     output logic     o_eligible,
     output logic     o_bank_idle,
     output logic     o_free,
-    output logic     o_free_now,
     output logic     o_open,
     output logic     o_tail,
     output logic     o_woken,
@@ -356,7 +355,6 @@ module awl_ingress_entry
   assign o_op = op_out;
   assign o_status = status_r;
   assign o_free = (state_r == E_FREE);
-  assign o_free_now = (state_r != E_FREE) && (state_nxt == E_FREE);
   assign o_open = !err_r && !i_commit_done &&
       (state_r inside {E_DATA, E_READY, E_PICK, E_PIPE, E_SLEEP});
   assign o_tail = tail_r;
