@@ -497,6 +497,14 @@ Tests
        and stashes carry byte enables of all ones, all zeros or random. Every line is read back
        after each step, and at least 4 full-line writes of each class must hit, allocate and go
        through to memory, and 4 partial writes of each class must hit and go around
+   * - ``part_no_allocation``
+     - small
+     - ten partition entries, each with a read, a full-line write and a full-line stash (stash mode
+       LLC only) missing in a set of their own: empty mask in way-mask, quota and mode 3,
+       no-allocate in way-mask, quota and off, a maximum of 0 in quota and way-mask mode, and two
+       entries that must allocate. Each line is read again by a no-allocate partition, and a line
+       must hit exactly when the specification has its miss allocate. A write or stash that did not
+       allocate must have reached memory once, and ``OCC`` must grow by the allocations
    * - ``data_fill_order``
      - small
      - twelve rounds in which every tracker takes a read miss with a dirty victim to the four sets
@@ -717,13 +725,46 @@ Credit returns
 
 The checker holds every credit return to the interface specification, section "Credits", in every
 test. A read's credit is due once the read has committed, or has been answered when it was
-misrouted or illegal, and a write's or stash's credit once its completion has been taken. The
+misrouted or illegal. A write's or stash's credit is due once its completion has been taken and its
+data has left the ingress buffer. The ports do not show the second event, so the checker takes it
+from the write-data slot: the commit record names the class and slot of the write (``op.cls``,
+``op.slot``), and ``awl_data`` releases that slot once the data is in a bank or the write-back
+buffer (``o_slot_release``, interface specification, section "Data banks"). A misrouted or illegal
+write never commits and takes no slot, so its completion alone makes its credit due. The
 specification does not say whether a refused read is answered when its response is presented or
 when it is taken, so the checker takes the first cycle in which the response is presented. In every
 cycle, the credits that the requester holds plus the requests of that class whose credit is not
 yet due must not exceed the configured count. Together with the quiescent check, which requires
 every credit back, this gives exactly one credit per request and none ahead of its rule, whatever
 the cycle timing of the counters.
+
+The same slot record gives a check of its own. Every release must name a slot that a committed
+write holds and whose data has not been taken, no write may commit with a slot that still holds
+the data of another write, and every slot must be released at quiescent points and by the end of
+the test. The summary prints the releases and how many of them came after the write's completion,
+the cases in which this rule is stricter than one due at the completion alone. Releases are
+taken before the commit of the same cycle, because ``awl_data`` never releases a slot in the cycle
+of its commit, so a release in that cycle is reported.
+
+Misses without allocation
+-------------------------
+
+The model judges every miss that commits without a way, in every test, against the reasons of the
+interface specification (sections "Enforcement modes", "Victim choice" and "Stashes"), as the
+reference model notes describe. Before, it did so only for partitions in mode off, so a read or
+full-line write of a way-mask or quota partition that went to memory without a reason passed. The
+summary of each test prints the misses checked by reason and by the requester's mode. In the runs
+listed under Status, the four seeds of ``random_traffic`` checked 933 to 1,167 such misses, 307 to
+508 of them of quota requesters at their maximum without an own line, the two seeds of
+``random_traffic_full`` 7,615 and 8,036, ``part_mode_changes`` 354 and 419, and
+``victim_tiers_traffic`` 741 and 791. An empty mask was reached only by ``victim_quota`` (one
+write) before ``part_no_allocation`` was added, which sends a read, a full-line write and a
+full-line stash into each reason, and into two entries that must allocate. It checked 38 misses
+without allocation, 9 of them with an empty mask.
+
+A quota partition at its maximum whose own lines in the set are all held by open trackers sleeps
+until a tracker of the set closes. The model does not judge a miss without allocation in that
+case, and no test of this plan reaches it on purpose.
 
 Injection polling
 -----------------
@@ -866,8 +907,13 @@ the fill buffers' bank write flags were registered a cycle ahead.
      - ``victim_quota``, the checker's tier check, ``victim_tiers_traffic``
    * - quota mode: a partition at or over its maximum replaces only its own lines, and does not
        allocate without one; an empty mask does not allocate; the miss is still served
-     - ``victim_quota``, the checker's tier check (own lines under traffic),
-       ``victim_tiers_traffic``
+     - ``victim_quota``, ``part_no_allocation``, the checker's tier check (own lines under
+       traffic), ``victim_tiers_traffic``
+   * - a read, full-line write or full-line stash miss goes without allocation only for an empty
+       mask, a no-allocate partition (not a stash), a quota partition at its maximum with no own
+       line in the set, or a stash at or over its maximum, and allocates otherwise, in every mode
+     - the model's check of misses without allocation in every test (see Misses without
+       allocation), ``part_no_allocation``
    * - enforcement mode 3 acts as quota mode, stash mode 3 as LLC plus hint
      - ``victim_quota``, ``stash_hit_hints``
    * - a stash hit, partial or full, sends a hint only in mode LLC plus hint and only when
@@ -879,9 +925,10 @@ the fill buffers' bank write flags were registered a cycle ahead.
      - ``arb_weights``
    * - class IN ahead of the urgent entries and the weighted round robin
      - ``in_priority``
-   * - a read's credit only after its commit, a write's or stash's only after its completion, one
-       per request, for every opcode back to back
-     - the checker's credit rule in every test, ``trk_commit_load``
+   * - a read's credit only after its commit, a write's or stash's only after its completion has
+       been taken and its data has left the ingress buffer, one per request, for every opcode back
+       to back
+     - the checker's credit rule in every test, ``trk_commit_load``, ``data_slot_enables``
    * - every tracker busy, merges up to four readers, fills of many trackers landing together,
        merges around a fill, misses past the pool held
      - ``trk_commit_load``, ``corner_set_all_held``, ``credits_classes``
@@ -941,6 +988,8 @@ the fill buffers' bank write flags were registered a cycle ahead.
 
 Items with no top-level check, or with a partial one:
 
+- a write's data leaving the ingress buffer, which the credit rule waits for, is taken from the
+  slot release of ``awl_data``, which the testbench reads. The top-level ports do not show it;
 - the cycle in which a hint joins the queue is taken from the release of its ST slot, a port of
   ``awl_data`` that the testbench reads. The top-level ports alone cannot place a hint in the
   cycle the head leaves;
@@ -1006,7 +1055,9 @@ than 16 bursts in flight):
   writes again, and full-line writes of each class hitting, allocating and going through
   (``data_slot_enables``);
 - fills of one data bank closing back to back, and a fill waiting behind the read of its victim
-  (``data_fill_order``).
+  (``data_fill_order``);
+- a read, a full-line write and a full-line stash missing with an empty mask, with no-allocate in
+  three modes and at a maximum of 0 in quota and way-mask mode (``part_no_allocation``).
 
 Line and branch coverage
 ========================
@@ -1150,3 +1201,32 @@ and 3,256 victims in the two seeds of ``victim_tiers_traffic`` and skipped 29 an
 ``corner_same_set_pairs``, ``corner_fill_interleave`` and ``victim_quota`` ran the same way and
 passed. ``random_traffic_full``, ``maint_bound``, the performance tests, the unit testbenches and
 the netlist test were not run after these changes.
+
+The checker then took the write's credit rule in full (due only once the write's slot is
+released as well as its completion taken), the model judged every miss without allocation in
+every mode, ``in_priority`` gained its last part, and ``part_no_allocation`` was added. These ran
+by ``dv/run_tests.sh`` without coverage, at the default ``TB_CXX_OPT``. Before the checker
+change, and on the RTL before the change to how ``awl_ingress`` counts freed entries,
+``victim_tiers_traffic`` (two seeds),
+``trk_commit_load`` (small and full), ``data_slot_enables`` and ``data_fill_order`` passed, and
+``in_priority`` failed, because the failed fills of its last part were released too early to meet
+an urgent read. With the release moved and the new checks, on the RTL with those changes, 34 lines
+passed and none failed: at
+small size ``in_priority``, both seeds of ``victim_tiers_traffic``, ``trk_commit_load``,
+``data_slot_enables``, ``data_fill_order``, ``victim_quota``, both seeds of
+``part_mode_changes``, ``stash_quota_hints``, ``corner_mask_shrink``,
+``review_part_full_wb_full``, ``stash_modes``, ``credit_return``, ``credits_classes``,
+``corner_credit_cycling``, ``axi_errors``, the four seeds of ``random_traffic``, both seeds of
+``reset_mid_traffic``, ``part_commit_atomic``, ``hint_queue_edge``, ``stash_hit_hints`` and
+``maint_held_way``, and at full size ``trk_commit_load``, ``victim_quota``,
+``corner_set_all_held``, ``perf_isolation``, ``reset_mid_traffic`` and both seeds of
+``random_traffic_full`` (182 and 169 s). In ``in_priority`` 11 of the 32 failed fills of the last
+part arrived while three or more reads were urgent, and none waited for a pick of another class.
+``part_no_allocation`` and ``victim_quota`` then ran at small size in a build with the new test
+and passed, and every case of ``part_no_allocation`` allocated exactly where the specification
+has it allocate.
+The slot releases that came after the write's completion, which the older rule did not wait for,
+numbered 503 of 612 in ``data_fill_order``, 1,498 of 1,516 in ``corner_credit_cycling`` and
+16,822 and 17,160 in the two seeds of ``random_traffic_full``. The other lines of the test list,
+the unit testbenches, coverage and the netlist test were not run after these changes, and the new
+checks were not tried against a planted fault.
