@@ -181,6 +181,12 @@ module awl_data_tb
   int seen_releases;
   int seen_fill_beat1;
   int seen_fill_held;
+  int seen_accept_pop_last;  // fill accepted as its bank pops its last queued command
+  int seen_accept_pop_behind;  // fill accepted as its bank pops, with more commands queued
+  int seen_older_one_pop;  // one command ahead of a fill write, popped
+  int seen_ready_consecutive;  // fill writes of one bank ready in consecutive cycles
+  int seen_reset_pending;  // reset with a fill bank write still due
+  int seen_reset_ready;  // reset in the cycle a fill write becomes ready
 
   function automatic void fail(string message);
     errors++;
@@ -709,9 +715,17 @@ module awl_data_tb
 
   int reset_cycles;
 
+  // A reset armed by a test is taken at the first edge with a fill bank write still due, and held
+  // for one edge only.
+  bit reset_armed;
+
   always @(posedge clk) begin
     cycle++;
     drive_slot_data();
+    if (reset_armed && rst_n && (|(u_dut.u_fill.cmd_valid_r & u_dut.u_fill.wr_pend_r))) begin
+      reset_armed  = 1'b0;
+      reset_cycles = 2;
+    end
     if (reset_cycles > 0) begin
       hold_reset();
     end else begin
@@ -1417,6 +1431,153 @@ module awl_data_tb
     test_basic();
   endtask
 
+  // FILL WRITE TESTS
+  // The cases below are counted from the fill buffer state, so that a test that never reaches
+  // its case fails. The data itself is checked by the model: fill readers, reads of the filled
+  // ways, and the victim lines on W.
+  int probe_cycle;
+  int ready_rise_cycle[DATA_BANKS];
+  logic [FILL_BUFS-1:0] ready_prev;
+  bit rst_prev;
+
+  always @(posedge clk) begin
+    logic [FILL_BUFS-1:0] rise;
+    int bank;
+    probe_cycle++;
+    if (!rst_n) begin
+      if (rst_prev) begin
+        if (|(u_dut.u_fill.cmd_valid_r & u_dut.u_fill.wr_pend_r)) seen_reset_pending++;
+        if (|u_dut.u_fill.ready_nxt) seen_reset_ready++;
+      end
+      ready_prev <= '0;
+      foreach (ready_rise_cycle[b]) ready_rise_cycle[b] = -10;
+    end else begin
+      if (u_dut.u_fill.accept && !u_dut.u_fill.accept_close &&
+          u_dut.u_fill.i_bank_pop[u_dut.u_fill.accept_bank]) begin
+        if (u_dut.u_fill.i_bank_count[u_dut.u_fill.accept_bank] == 1) seen_accept_pop_last++;
+        else seen_accept_pop_behind++;
+      end
+      for (int b = 0; b < FILL_BUFS; b++) begin
+        if (u_dut.u_fill.cmd_valid_r[b] && u_dut.u_fill.wr_pend_r[b] &&
+            u_dut.u_fill.older_r[b] == 1 && u_dut.u_fill.i_bank_pop[u_dut.u_fill.bank_r[b]])
+          seen_older_one_pop++;
+      end
+      rise = u_dut.u_fill.ready_r & ~ready_prev;
+      for (int b = 0; b < FILL_BUFS; b++) begin
+        if (rise[b]) begin
+          bank = int'(u_dut.u_fill.bank_r[b]);
+          if (ready_rise_cycle[bank] == probe_cycle - 1) seen_ready_consecutive++;
+        end
+      end
+      for (int b = 0; b < FILL_BUFS; b++) begin
+        if (rise[b]) ready_rise_cycle[u_dut.u_fill.bank_r[b]] = probe_cycle;
+      end
+      ready_prev <= u_dut.u_fill.ready_r;
+    end
+    rst_prev <= rst_n;
+  end
+
+  // A read miss in way 0 of a set, queued behind reads of its bank and, when the way is dirty,
+  // behind its victim read. The fill comes after the given latency, and the way is read back.
+  task automatic fill_behind_reads(int set, int reads, bit dirty, int latency, int tag);
+    int key;
+    key = set * WAYS;
+    if (dirty) add_step(D_WRITE_FULL, key, '0, rand_line(), '1, 0);
+    for (int i = 0; i < reads; i++) add_step(D_READ, key + 1 + i % (WAYS - 1), '0, '0, '0, 0);
+    add_step(D_MISS, key, make_line(tag, set), '0, '0, latency);
+  endtask
+
+  task automatic test_fill_pops();
+    int start_last;
+    int start_behind;
+    int start_older;
+    int tag;
+    $display("test: fill commands and fill writes against pops of their bank");
+    start_last = seen_accept_pop_last;
+    start_behind = seen_accept_pop_behind;
+    start_older = seen_older_one_pop;
+    tag = TAGS + 40;
+    for (int reads = 0; reads < 7; reads++) begin
+      for (int latency = 0; latency < 8; latency++) begin
+        for (int dirty = 0; dirty < 2; dirty++) begin
+          fill_behind_reads((reads + latency) % DATA_BANKS, reads, dirty[0], latency, tag++);
+          wait_quiet(4000);
+          add_step(D_READ, ((reads + latency) % DATA_BANKS) * WAYS, '0, '0, '0, 0);
+          wait_quiet(2000);
+        end
+      end
+    end
+    $display(
+        "  accepted with the last pop %0d, with a pop and more queued %0d, one ahead popped %0d",
+        seen_accept_pop_last - start_last, seen_accept_pop_behind - start_behind,
+        seen_older_one_pop - start_older);
+    if (seen_accept_pop_last == start_last)
+      fail("no fill accepted in the cycle its bank popped its last command");
+    if (seen_accept_pop_behind == start_behind)
+      fail("no fill accepted in the cycle its bank popped, with more commands queued");
+    if (seen_older_one_pop == start_older)
+      fail("no fill write with one command ahead when that command left");
+  endtask
+
+  // Two read misses to one bank, in two ways of one set at the small size and in two sets of the
+  // bank at full size, with fills close together.
+  task automatic test_fill_pairs();
+    int start_consecutive;
+    int set;
+    int other_set;
+    int tag;
+    $display("test: two fill writes of one bank ready in consecutive cycles");
+    start_consecutive = seen_ready_consecutive;
+    tag = TAGS + 120;
+    for (int round = 0; round < 48; round++) begin
+      set = round % DATA_BANKS;
+      other_set = (USED_SETS > DATA_BANKS) ? set + DATA_BANKS : set;
+      for (int i = 0; i < round % 3; i++) add_step(D_READ, set * WAYS + 2, '0, '0, '0, 0);
+      add_step(D_MISS, set * WAYS, make_line(tag++, set), '0, '0, round % 5);
+      add_step(D_MISS, other_set * WAYS + 1, make_line(tag++, other_set), '0, '0, round % 4);
+      wait_quiet(4000);
+      add_step(D_READ, set * WAYS, '0, '0, '0, 0);
+      add_step(D_READ, other_set * WAYS + 1, '0, '0, '0, 0);
+      wait_quiet(2000);
+    end
+    $display("  ready in consecutive cycles %0d", seen_ready_consecutive - start_consecutive);
+    if (seen_ready_consecutive == start_consecutive)
+      fail("no two fill writes of one bank ready in consecutive cycles");
+  endtask
+
+  // Random traffic, cut by a one-edge reset while a fill bank write is due, then every way is
+  // written again and read. A fill write left over from before the reset reports a close that
+  // no tracker owes, or overwrites a row.
+  task automatic test_reset_fills();
+    int start_pending;
+    int start_ready;
+    $display("test: reset with fill writes pending, then writes and reads");
+    start_pending = seen_reset_pending;
+    start_ready   = seen_reset_ready;
+    for (int round = 0; round < 40; round++) begin
+      if (seen_reset_pending - start_pending >= 3 && seen_reset_ready - start_ready >= 3) break;
+      backpressure = 30;
+      random_on = 1'b1;
+      repeat (50 + rand_below(100)) @(posedge clk);
+      reset_armed = 1'b1;
+      for (int i = 0; i < 2000 && (reset_armed || reset_cycles != 0); i++) @(posedge clk);
+      random_on = 1'b0;
+      backpressure = 0;
+      if (reset_armed) begin
+        reset_armed = 1'b0;
+        fail("no fill bank write due in 2,000 cycles of traffic");
+        wait_quiet(20000);
+      end
+      fill_rows();
+      for (int key = 0; key < USED_SETS * WAYS; key++) add_step(D_READ, key, '0, '0, '0, 0);
+      wait_quiet(20000);
+    end
+    $display("  resets with a fill write due %0d, in the cycle a fill write became ready %0d",
+             seen_reset_pending - start_pending, seen_reset_ready - start_ready);
+    if (seen_reset_pending == start_pending) fail("no reset with a fill write due");
+    if (seen_reset_ready == start_ready) fail("no reset in the cycle a fill write became ready");
+  endtask
+
   // LINE STORE TESTS
   // Meetings on the two beat arrays, counted from the ports and a few internal signals so that a
   // test that never reaches its case fails.
@@ -1593,6 +1754,7 @@ module awl_data_tb
   int passed;
   int failed;
   int errors_seen;
+  string only;
 
   task automatic score(int total);
     if (total == errors_seen) passed++;
@@ -1606,6 +1768,8 @@ module awl_data_tb
     failed = 0;
     errors_seen = 0;
     reset_cycles = 0;
+    reset_armed = 1'b0;
+    probe_cycle = 0;
     rng_state = 32'h9e3779b9 ^ SEED;
     errors = 0;
     checks = 0;
@@ -1625,38 +1789,65 @@ module awl_data_tb
     clear_model();
     do_reset();
 
-    fill_rows();
-    score(errors);
-    test_basic();
-    score(errors);
-    test_ecc();
-    score(errors);
-    test_victim_order();
-    score(errors);
-    test_fill_hold();
-    score(errors);
-    test_fill_beat1();
-    score(errors);
-    test_random(RANDOM_CYCLES, 0, 1'b0);
-    score(errors);
-    fill_rows();
-    test_random(RANDOM_CYCLES, 40, 1'b1);
-    score(errors);
-    fill_rows();
-    test_rate();
-    score(errors);
-    test_store_meetings();
-    score(errors);
-    test_forward_w_busy();
-    score(errors);
-    test_reset();
-    score(errors);
+    // A single test can be chosen with +test=NAME, after the rows are filled.
+    if ($value$plusargs("test=%s", only)) begin
+      fill_rows();
+      score(errors);
+      case (only)
+        "victim_order": test_victim_order();
+        "fill_beat1": test_fill_beat1();
+        "fill_pops": test_fill_pops();
+        "fill_pairs": test_fill_pairs();
+        "reset_fills": test_reset_fills();
+        default: fail($sformatf("unknown test %s", only));
+      endcase
+      score(errors);
+    end else begin
+      fill_rows();
+      score(errors);
+      test_basic();
+      score(errors);
+      test_ecc();
+      score(errors);
+      test_victim_order();
+      score(errors);
+      test_fill_hold();
+      score(errors);
+      test_fill_beat1();
+      score(errors);
+      test_fill_pops();
+      score(errors);
+      test_fill_pairs();
+      score(errors);
+      test_random(RANDOM_CYCLES, 0, 1'b0);
+      score(errors);
+      fill_rows();
+      test_random(RANDOM_CYCLES, 40, 1'b1);
+      score(errors);
+      fill_rows();
+      test_rate();
+      score(errors);
+      test_store_meetings();
+      score(errors);
+      test_forward_w_busy();
+      score(errors);
+      test_reset();
+      score(errors);
+      test_reset_fills();
+      score(errors);
+    end
 
     $display("responses OK %0d, ERR %0d, POISON %0d; fills %0d, store lines %0d, forwards %0d",
              seen_status[STATUS_OK], seen_status[STATUS_ERR], seen_status[STATUS_POISON],
              seen_fills, seen_store_lines, seen_forwards);
     $display("fill commands with beat 1 %0d, held fill readers %0d", seen_fill_beat1,
              seen_fill_held);
+    $display("fills accepted with the last pop %0d, with a pop and more queued %0d",
+             seen_accept_pop_last, seen_accept_pop_behind);
+    $display("fill writes after the one command ahead left %0d, ready in consecutive cycles %0d",
+             seen_older_one_pop, seen_ready_consecutive);
+    $display("resets with a fill write due %0d, as a fill write became ready %0d",
+             seen_reset_pending, seen_reset_ready);
     $display("W beats %0d, slot reads %0d, slot releases %0d, ECC events %0d", seen_w_beats,
              seen_slot_reads, seen_releases, seen_ecc);
     $display("%0d checks, %0d errors", checks, errors);

@@ -94,7 +94,16 @@ module awl_ingress_wdata_tb
   line_data_t data[SLOTS];
   line_be_t be[SLOTS];
   bit full[SLOTS];
+  bit used[SLOTS];  // the slot has held a write since reset
+  bit last_full[SLOTS];  // kind of that write
   beat_t beat_q[$];
+
+  // Directed writes, each pushed once its slot is free.
+  typedef struct {
+    int slot;
+    bit full;
+  } request_t;
+  request_t request_q[$];
 
   bit read_now;  // a read is on the port in this cycle
   int read_slot;
@@ -110,6 +119,10 @@ module awl_ingress_wdata_tb
   int reads_with_beat;
   int partial_reads_with_beat;
   int held_checks;
+  int full_after_partial;  // reads of a full-line write to a slot last used by a partial one
+  int partial_after_full;
+  int full_empty_beat0;  // full-line write pushed into an empty queue with its beat 0
+  int full_behind_waiting;  // full-line write pushed while other writes wait for data
   bit random_on;
   int read_percent;
   int beat_percent;
@@ -119,6 +132,14 @@ module awl_ingress_wdata_tb
     $display("ERROR cycle %0d: %s", cycle, message);
   endfunction
 
+  // Byte enables of a partial write, never all set.
+  function automatic line_be_t partial_be();
+    line_be_t value;
+    value = {rand32(), rand32()};
+    value[rand_below(LINE_BYTES)] = 1'b0;
+    return value;
+  endfunction
+
   function automatic int pick_slot(slot_state_e wanted);
     int start;
     start = rand_below(SLOTS);
@@ -126,6 +147,18 @@ module awl_ingress_wdata_tb
       if (state[(start+i)%SLOTS] == wanted) return (start + i) % SLOTS;
     end
     return -1;
+  endfunction
+
+  function automatic void push_write(int slot, bit is_full, line_be_t port_be);
+    state[slot] = SLOT_WAITING;
+    data[slot]  = rand_line();
+    full[slot]  = is_full;
+    be[slot]    = port_be;
+    req_push <= 1'b1;
+    req_slot <= SLOT_W'(slot);
+    req_full <= is_full;
+    beat_q.push_back('{slot, 0});
+    beat_q.push_back('{slot, 1});
   endfunction
 
   // CYCLE MODEL
@@ -166,6 +199,10 @@ module awl_ingress_wdata_tb
       line_be = full[read_slot] ? '1 : be[read_slot];
       state[read_slot] = SLOT_FREE;
       reads++;
+      if (used[read_slot] && full[read_slot] && !last_full[read_slot]) full_after_partial++;
+      if (used[read_slot] && !full[read_slot] && last_full[read_slot]) partial_after_full++;
+      used[read_slot] = 1'b1;
+      last_full[read_slot] = full[read_slot];
     end
 
     // Beats land in request order.
@@ -183,21 +220,20 @@ module awl_ingress_wdata_tb
       fail("done without a beat");
     end
 
+    if (req_push && req_full) begin
+      if (u_dut.waiting_empty && fire) full_empty_beat0++;
+      if (!u_dut.waiting_empty) full_behind_waiting++;
+    end
+
     // Next cycle: a new write, a beat and a read.
     req_push <= 1'b0;
     if (random_on && rand_below(100) < 40) begin
       slot = pick_slot(SLOT_FREE);
-      if (slot >= 0) begin
-        state[slot] = SLOT_WAITING;
-        data[slot]  = rand_line();
-        full[slot]  = rand_below(3) == 0;
-        be[slot]    = {rand32(), rand32()};
-        req_push <= 1'b1;
-        req_slot <= SLOT_W'(slot);
-        req_full <= full[slot];
-        beat_q.push_back('{slot, 0});
-        beat_q.push_back('{slot, 1});
-      end
+      if (slot >= 0) push_write(slot, rand_below(3) == 0, {rand32(), rand32()});
+    end else if (!random_on && request_q.size() != 0 && state[request_q[0].slot] == SLOT_FREE) begin
+      // A full-line write carries byte enables that are not all set, which the buffer ignores.
+      push_write(request_q[0].slot, request_q[0].full, partial_be());
+      void'(request_q.pop_front());
     end
 
     beat_now = beat_q.size() != 0 && rand_below(100) < beat_percent;
@@ -221,8 +257,92 @@ module awl_ingress_wdata_tb
     rd_slot  <= SLOT_W'(read_now ? read_slot : rand_below(SLOTS));
   endtask
 
+  task automatic request(int slot, bit is_full);
+    request_q.push_back('{slot, is_full});
+  endtask
+
+  task automatic wait_drained();
+    for (int i = 0; i < 1000; i++) begin
+      if (request_q.size() == 0 && beat_q.size() == 0 && pick_slot(
+              SLOT_READY
+          ) < 0 && pick_slot(
+              SLOT_WAITING
+          ) < 0)
+        break;
+      @(posedge clk);
+    end
+    repeat (3) @(posedge clk);
+    if (request_q.size() != 0 || beat_q.size() != 0 || pick_slot(
+            SLOT_READY
+        ) >= 0 || pick_slot(
+            SLOT_WAITING
+        ) >= 0)
+      fail("directed writes not drained");
+  endtask
+
+  // Full-line and partial writes in turn on every slot, each pushed into an empty queue with its
+  // beat 0 in the same cycle, then full-line writes pushed behind writes that wait for data.
+  task automatic test_full_partial();
+    $display("test: full-line and partial writes in turn on one slot, queue empty and waiting");
+    read_percent = 100;
+    beat_percent = 100;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      request(slot, 1'b0);
+      request(slot, 1'b1);
+      request(slot, 1'b1);
+      request(slot, 1'b0);
+      request((slot + 3) % SLOTS, 1'b1);
+      request((slot + 5) % SLOTS, 1'b0);
+    end
+    wait_drained();
+
+    // Beats are held while the writes are pushed, so every write after the first waits behind
+    // another, and reads are held so that each slot is read once all of them have landed.
+    for (int round = 0; round < 4; round++) begin
+      beat_percent = 0;
+      read_percent = 0;
+      for (int slot = 0; slot < SLOTS; slot++) request(slot, 1'(slot + round));
+      while (request_q.size() != 0) @(posedge clk);
+      beat_percent = 100;
+      while (beat_q.size() != 0) @(posedge clk);
+      read_percent = 100;
+      wait_drained();
+    end
+
+    // A full-line write whose beats follow some cycles after it was pushed into an empty queue.
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      beat_percent = 0;
+      request(slot, 1'(slot % 2));
+      request((slot + 1) % SLOTS, 1'(slot % 2 == 0));
+      repeat (4) @(posedge clk);
+      beat_percent = 100;
+      wait_drained();
+    end
+
+    $display(
+        "full after partial %0d, partial after full %0d, full beat 0 into an empty queue %0d, full behind waiting writes %0d",
+        full_after_partial, partial_after_full, full_empty_beat0, full_behind_waiting);
+    if (full_after_partial == 0) fail("no full-line write to a slot last used by a partial one");
+    if (partial_after_full == 0) fail("no partial write to a slot last used by a full-line one");
+    if (full_empty_beat0 == 0) fail("no full-line write with its beat 0 into an empty queue");
+    if (full_behind_waiting == 0) fail("no full-line write pushed behind waiting writes");
+  endtask
+
+  int passed;
+  int failed;
+  int errors_seen;
+
+  task automatic score();
+    if (errors == errors_seen) passed++;
+    else failed++;
+    errors_seen = errors;
+  endtask
+
   initial begin
     rng_state = 32'h9e3779b9 ^ SEED;
+    passed = 0;
+    failed = 0;
+    errors_seen = 0;
     errors = 0;
     cycle = 0;
     reads = 0;
@@ -230,17 +350,29 @@ module awl_ingress_wdata_tb
     reads_with_beat = 0;
     partial_reads_with_beat = 0;
     held_checks = 0;
+    full_after_partial = 0;
+    partial_after_full = 0;
+    full_empty_beat0 = 0;
+    full_behind_waiting = 0;
     random_on = 1'b0;
     read_percent = 50;
     beat_percent = 80;
-    foreach (state[i]) state[i] = SLOT_FREE;
+    foreach (state[i]) begin
+      state[i] = SLOT_FREE;
+      used[i]  = 1'b0;
+    end
     rst_n = 1'b0;
     run   = 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     run   <= 1'b1;
 
+    test_full_partial();
+    score();
+
     $display("test: slot reads while beats land in other slots");
+    read_percent = 50;
+    beat_percent = 80;
     random_on = 1'b1;
     repeat (CYCLES) @(posedge clk);
 
@@ -255,8 +387,9 @@ module awl_ingress_wdata_tb
     if (partial_reads_with_beat == 0) fail("no partial slot read in a cycle with a beat");
     $display("reads %0d, lines %0d, reads with a beat %0d (partial %0d), held line checks %0d",
              reads, lines_done, reads_with_beat, partial_reads_with_beat, held_checks);
+    score();
     $display("%0d errors", errors);
-    $display("%0d passed, %0d failed", errors == 0 ? 1 : 0, errors == 0 ? 0 : 1);
+    $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
 
