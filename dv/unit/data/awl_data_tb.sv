@@ -1520,7 +1520,8 @@ module awl_data_tb
   endtask
 
   // Two read misses to one bank, in two ways of one set at the small size and in two sets of the
-  // bank at full size, with fills close together.
+  // bank at full size, with fills close together. Every second pair is followed by full and
+  // partial writes to the bank, so that the bank head is often a write when a fill is ready.
   task automatic test_fill_pairs();
     int start_consecutive;
     int set;
@@ -1529,15 +1530,21 @@ module awl_data_tb
     $display("test: two fill writes of one bank ready in consecutive cycles");
     start_consecutive = seen_ready_consecutive;
     tag = TAGS + 120;
-    for (int round = 0; round < 48; round++) begin
-      set = round % DATA_BANKS;
+    for (int round = 0; round < 64; round++) begin
+      set = (round / 2) % DATA_BANKS;
       other_set = (USED_SETS > DATA_BANKS) ? set + DATA_BANKS : set;
       for (int i = 0; i < round % 3; i++) add_step(D_READ, set * WAYS + 2, '0, '0, '0, 0);
       add_step(D_MISS, set * WAYS, make_line(tag++, set), '0, '0, round % 5);
       add_step(D_MISS, other_set * WAYS + 1, make_line(tag++, other_set), '0, '0, round % 4);
+      for (int i = 0; i < 4 * (round % 2); i++) begin
+        if ((round / 2 + i) % 2 == 0)
+          add_step(D_WRITE_FULL, set * WAYS + 3, '0, rand_line(), '1, 0);
+        else add_step(D_WRITE_PART, set * WAYS + 3, '0, rand_line(), rand_be(), 0);
+      end
       wait_quiet(4000);
       add_step(D_READ, set * WAYS, '0, '0, '0, 0);
       add_step(D_READ, other_set * WAYS + 1, '0, '0, '0, 0);
+      add_step(D_READ, set * WAYS + 3, '0, '0, '0, 0);
       wait_quiet(2000);
     end
     $display("  ready in consecutive cycles %0d", seen_ready_consecutive - start_consecutive);
