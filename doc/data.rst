@@ -355,6 +355,18 @@ Coverage is not collected in the two macro configurations.
    * - fill beat 1
      - four read misses, each alone, whose fill command is accepted in the cycle of its beat 1,
        then a read of the filled way. Fails unless such a command was seen
+   * - fill pops
+     - a read miss in way 0 of one set of each bank behind 0 to 6 reads of that bank, with and
+       without a dirty victim, at AXI latencies of 0 to 7 cycles, each followed by a read of the
+       filled way. Fails unless some fill command was accepted in the cycle in which its bank
+       popped its last queued command, some in a cycle in which its bank popped with more left,
+       and some fill write had one command ahead of it when that command left
+   * - fill pairs
+     - 64 pairs of read misses to one bank (two ways of one set at the small size, two sets of the
+       bank at full size), behind 0 to 2 reads of the bank. Every second pair is followed by four
+       full and partial writes to a third way of the bank, so that the bank head is often a write
+       while a fill is ready. Then both filled ways and the written way are read. Fails unless the
+       fill writes of two buffers of one bank became ready in consecutive cycles
    * - random
      - reads, writes, merges, read and write misses with and without a way, read errors, merged
        readers, write-through and write-around, forwards, misroute responses. Run once without
@@ -374,6 +386,21 @@ Coverage is not collected in the two macro configurations.
    * - reset
      - reset in random traffic, an error response presented in the first cycle after reset, then
        the basic test
+   * - reset with fills
+     - random traffic cut by a reset of one cycle, taken at the first edge at which a fill bank
+       write is still due, then a write miss into every way and a read of every way. It repeats,
+       up to 40 times, until three resets have come with a fill write due and three in the cycle
+       in which a fill write became ready, and fails unless both were seen. A fill write left over
+       from before the reset shows up as a close that no tracker owes or as wrong read data
+   * - full and partial turns (``wdata`` configurations)
+     - a partial write, two full-line writes and a partial write on every slot in turn, each
+       pushed into an empty queue with its beat 0 in the same cycle, then rounds of eight writes
+       pushed while beats are held, so that every write after the first waits behind another,
+       then full-line writes whose beats follow some cycles after the push. Full-line writes carry
+       byte enables that are not all set, and every line must read back with all of them set.
+       Fails unless each of these was seen: a full-line write to a slot last used by a partial
+       one, the reverse, a full-line beat 0 into an empty queue, and a full-line write pushed
+       behind waiting writes
    * - slot reads (``wdata`` configurations)
      - 20,000 cycles of random writes and slot reads, full-line and partial, with reads in cycles
        in which a beat lands in another slot. Each line is checked in the cycle after its read and

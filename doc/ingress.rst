@@ -512,7 +512,11 @@ written again only after it has been freed and taken by a new write, at least tw
 read. A read and a beat write of one row therefore never fall in the same cycle, and an assertion
 in ``awl_ingress_wdata`` checks this.
 
-The data unit testbench has a configuration for ``awl_ingress_wdata`` alone. It reads slots while
-beats land in other slots, full-line and partial, checks each line and its byte enables in the
-cycle after the read and again in every cycle until the next read, and runs on the behavioural
-wrapper and on the synthesis copy of the wrapper over its macro models.
+The data unit testbench has a configuration for ``awl_ingress_wdata`` alone (data unit notes,
+section "Unit testbench"). It reads slots while beats land in other slots, full-line and partial,
+checks each line and its byte enables in the cycle after the read and again in every cycle until
+the next read, and runs on the behavioural wrapper and on the synthesis copy of the wrapper over
+its macro models. A directed test puts full-line and partial writes on one slot in turn, sends
+the beat 0 of a full-line write into an empty queue, and pushes full-line writes behind writes
+that wait for data. Full-line writes carry byte enables that are not all set, and they must read
+back with all of them set.
