@@ -302,9 +302,11 @@ module awl_ingress_wdata_tb
       beat_percent = 0;
       read_percent = 0;
       for (int slot = 0; slot < SLOTS; slot++) request(slot, 1'(slot + round));
-      while (request_q.size() != 0) @(posedge clk);
+      for (int i = 0; i < 1000 && request_q.size() != 0; i++) @(posedge clk);
+      if (request_q.size() != 0) fail("directed writes not pushed in 1,000 cycles");
       beat_percent = 100;
-      while (beat_q.size() != 0) @(posedge clk);
+      for (int i = 0; i < 1000 && beat_q.size() != 0; i++) @(posedge clk);
+      if (beat_q.size() != 0) fail("beats not taken in 1,000 cycles");
       read_percent = 100;
       wait_drained();
     end
