@@ -360,7 +360,9 @@ Coverage is not collected in the two macro configurations.
        without a dirty victim, at AXI latencies of 0 to 7 cycles, each followed by a read of the
        filled way. Fails unless some fill command was accepted in the cycle in which its bank
        popped its last queued command, some in a cycle in which its bank popped with more left,
-       and some fill write had one command ahead of it when that command left
+       and some fill write had one command ahead of it when that command left. It also fails
+       unless some fill write was granted in the cycle after its accept and some in the cycle
+       after the last command ahead of it left, which a ready flag one cycle late never allows
    * - fill pairs
      - 64 pairs of read misses to one bank (two ways of one set at the small size, two sets of the
        bank at full size), behind 0 to 2 reads of the bank. Every second pair is followed by four

@@ -185,6 +185,8 @@ module awl_data_tb
   int seen_accept_pop_behind;  // fill accepted as its bank pops, with more commands queued
   int seen_older_one_pop;  // one command ahead of a fill write, popped
   int seen_ready_consecutive;  // fill writes of one bank ready in consecutive cycles
+  int seen_write_after_accept;  // fill write granted in the cycle after its accept
+  int seen_write_after_pop;  // fill write granted in the cycle after the last command ahead left
   int seen_reset_pending;  // reset with a fill bank write still due
   int seen_reset_ready;  // reset in the cycle a fill write becomes ready
 
@@ -1437,6 +1439,8 @@ module awl_data_tb
   // ways, and the victim lines on W.
   int probe_cycle;
   int ready_rise_cycle[DATA_BANKS];
+  int clear_cycle[FILL_BUFS];  // cycle in which nothing was left ahead of the fill write
+  bit clear_by_pop[FILL_BUFS];
   logic [FILL_BUFS-1:0] ready_prev;
   bit rst_prev;
 
@@ -1451,7 +1455,31 @@ module awl_data_tb
       end
       ready_prev <= '0;
       foreach (ready_rise_cycle[b]) ready_rise_cycle[b] = -10;
+      foreach (clear_cycle[b]) clear_cycle[b] = -10;
     end else begin
+      // Earliest bank writes, which the registered ready flags must allow
+      for (int b = 0; b < FILL_BUFS; b++) begin
+        if (u_dut.u_fill.o_wr_valid && u_dut.u_fill.wr_gnt[b] &&
+            clear_cycle[b] == probe_cycle - 1) begin
+          if (clear_by_pop[b]) seen_write_after_pop++;
+          else seen_write_after_accept++;
+        end
+      end
+      if (u_dut.u_fill.accept && !u_dut.u_fill.accept_close) begin
+        bank = int'(u_dut.u_fill.accept_bank);
+        if (u_dut.u_fill.i_bank_count[bank] == BANK_Q_CNT_W'(u_dut.u_fill.i_bank_pop[bank])) begin
+          clear_cycle[u_dut.u_fill.i_fill.buf_id]  = probe_cycle;
+          clear_by_pop[u_dut.u_fill.i_fill.buf_id] = u_dut.u_fill.i_bank_pop[bank];
+        end
+      end
+      for (int b = 0; b < FILL_BUFS; b++) begin
+        if (u_dut.u_fill.cmd_valid_r[b] && u_dut.u_fill.wr_pend_r[b] &&
+            u_dut.u_fill.older_r[b] == 1 && u_dut.u_fill.i_bank_pop[u_dut.u_fill.bank_r[b]]) begin
+          clear_cycle[b]  = probe_cycle;
+          clear_by_pop[b] = 1'b1;
+        end
+      end
+
       if (u_dut.u_fill.accept && !u_dut.u_fill.accept_close &&
           u_dut.u_fill.i_bank_pop[u_dut.u_fill.accept_bank]) begin
         if (u_dut.u_fill.i_bank_count[u_dut.u_fill.accept_bank] == 1) seen_accept_pop_last++;
@@ -1491,11 +1519,15 @@ module awl_data_tb
     int start_last;
     int start_behind;
     int start_older;
+    int start_after_accept;
+    int start_after_pop;
     int tag;
     $display("test: fill commands and fill writes against pops of their bank");
     start_last = seen_accept_pop_last;
     start_behind = seen_accept_pop_behind;
     start_older = seen_older_one_pop;
+    start_after_accept = seen_write_after_accept;
+    start_after_pop = seen_write_after_pop;
     tag = TAGS + 40;
     for (int reads = 0; reads < 7; reads++) begin
       for (int latency = 0; latency < 8; latency++) begin
@@ -1517,6 +1549,12 @@ module awl_data_tb
       fail("no fill accepted in the cycle its bank popped, with more commands queued");
     if (seen_older_one_pop == start_older)
       fail("no fill write with one command ahead when that command left");
+    $display("  written in the cycle after the accept %0d, after the last command ahead left %0d",
+             seen_write_after_accept - start_after_accept, seen_write_after_pop - start_after_pop);
+    if (seen_write_after_accept == start_after_accept)
+      fail("no fill write granted in the cycle after its accept");
+    if (seen_write_after_pop == start_after_pop)
+      fail("no fill write granted in the cycle after the last command ahead of it left");
   endtask
 
   // Two read misses to one bank, in two ways of one set at the small size and in two sets of the
@@ -1853,6 +1891,8 @@ module awl_data_tb
              seen_accept_pop_last, seen_accept_pop_behind);
     $display("fill writes after the one command ahead left %0d, ready in consecutive cycles %0d",
              seen_older_one_pop, seen_ready_consecutive);
+    $display("fill writes in the cycle after the accept %0d, after the last command ahead %0d",
+             seen_write_after_accept, seen_write_after_pop);
     $display("resets with a fill write due %0d, as a fill write became ready %0d",
              seen_reset_pending, seen_reset_ready);
     $display("W beats %0d, slot reads %0d, slot releases %0d, ECC events %0d", seen_w_beats,
