@@ -417,22 +417,23 @@ Results of ``dv/unit/data/run.sh`` with seed 1:
      - Tests
      - Response rate (target 0.45)
    * - ``full``
-     - 10 passed, 0 failed
+     - 15 passed, 0 failed
      - 0.500 lines per cycle
    * - ``small``
-     - 10 passed, 0 failed
+     - 15 passed, 0 failed
      - 0.500 lines per cycle
    * - ``small_macro``
-     - 10 passed, 0 failed
+     - 15 passed, 0 failed
      - 0.500 lines per cycle
    * - ``wdata``
-     - 1 passed, 0 failed
+     - 2 passed, 0 failed
      -
    * - ``wdata_macro``
-     - 1 passed, 0 failed
+     - 2 passed, 0 failed
      -
 
-Seeds 2 to 4 were not run with the buffers in RAM.
+With ``SEED=2`` the ``small`` configuration passed its 15 tests (0.500 lines per cycle) and
+``wdata`` its two. Seeds 3 and 4, and seed 2 in the other configurations, were not run.
 
 With the buffers in RAM the top-level performance tests of ``make test`` (seed 1) measured 0.500
 lines per cycle on the response channel in ``perf_read_hits`` (target 0.45) and 0.485 lines per
@@ -447,6 +448,51 @@ when a fetched beat is captured into the oldest register instead of its own (for
 mismatch), and when W data is always taken from array 0 (W data mismatch). These edits were made
 on copies and are not kept. In the same way, a copy of the synthesis wrapper without its read hold fails
 the "fill hold" test and three others in ``small_macro``, and fails ``wdata_macro``.
+
+Planted faults
+--------------
+
+The faults below are deliberate test bugs. Each was applied by hand to a copy of the RTL, never
+to the working tree or to a switch in the product, and ``dv/unit/data/run.sh`` was run on the copy
+with seed 1 and without coverage. They check the tests of the registered fill flags, the
+full-line byte enables and the slot release. A copy was first run with assertions on. Where an
+assertion gave the first error, or the fault needed the watchdog, it was also built with
+``--no-assert`` to see what the model checks find alone. A catch is an assertion, a model check
+or the cycle limit of a wait in the testbench (``wait_quiet``, which fails with "no quiet point").
+No copy failed to build and none ran into a wall-clock time-out. The copies are not kept.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault in the copy
+     - Configuration
+     - First error, assertions on
+     - Assertions off
+   * - ``awl_ingress_wdata`` stores every beat with the byte enables of the port, so a full-line
+       write keeps the enables that it carries
+     - ``wdata``
+     - full and partial turns, model check (slot line byte enables) on the first full-line
+       read, cycle 11. The slot read test also failed
+     - not run
+   * - ``awl_data_fill`` registers the ready and waiting flags from the current buffer state
+       instead of the next, so every fill write is ready one cycle late
+     - ``small``
+     - ECC, assertion ``p_ready_registered``
+     - fill pops, model check (no fill write granted in the cycle after its accept, nor after
+       the last command ahead left). The data stays right, and before these two checks were
+       added this copy passed all 15 tests
+   * - ``awl_data`` raises ``o_slot_release`` in the cycle of the slot read request, one cycle
+       before the line is taken
+     - ``small``
+     - fill rows, model check (release of a slot not read in the cycle before) at cycle 6,
+       then ``p_slot_not_owed_twice``
+     - not run
+   * - ``awl_data_fill`` counts the commands ahead of a fill without the pop of its accept
+       cycle, so the fill waits for one command too many
+     - ``small``
+     - fill pops, cycle limit (no quiet point after 4,000 cycles, one tracker left open) at
+       cycle 5,396. ``p_ready_registered`` fired much later
+     - fill pops, the same cycle limit
 
 Open points
 ===========
