@@ -297,13 +297,14 @@ until both levels are low, so one request corrupts one write.
 Unit testbench
 ==============
 
-``dv/unit/data/run.sh`` builds ``awl_data_tb`` with Verilator at two sizes and runs it with
-assertions on and random initial state. The testbench plays the tag pipeline, ingress slots, the
-trackers and the AXI side, and checks every response, line store beat, slot release, fill close
-and ECC event against a behavioural line memory. Memory is updated from the W beats, so write-back
-data is also checked when a line is read back from memory later. The slot line is driven in the
-cycle after its read and random data in every other cycle, and every release must name the slot
-read in the cycle before.
+``dv/unit/data/run.sh`` builds two tops with Verilator, ``awl_data_tb`` and
+``awl_ingress_wdata_tb``, in the five configurations below (``--configs`` lists them), and runs
+them with assertions on and random initial state. ``awl_data_tb`` plays the tag pipeline, ingress
+slots, the trackers and the AXI side, and checks every response, line store beat, slot release,
+fill close and ECC event against a behavioural line memory. Memory is updated from the W beats,
+so write-back data is also checked when a line is read back from memory later. The slot line is
+driven in the cycle after its read and random data in every other cycle, and every release must
+name the slot read in the cycle before.
 
 The configurations are:
 
@@ -435,10 +436,12 @@ Results of ``dv/unit/data/run.sh`` with seed 1:
 With ``SEED=2`` the ``small`` configuration passed its 15 tests (0.500 lines per cycle) and
 ``wdata`` its two. Seeds 3 and 4, and seed 2 in the other configurations, were not run.
 
-With the buffers in RAM the top-level performance tests of ``make test`` (seed 1) measured 0.500
-lines per cycle on the response channel in ``perf_read_hits`` (target 0.45) and 0.485 lines per
-cycle on AXI R in ``perf_stream_miss`` (target 0.40). In ``perf_isolation`` partition B kept its
-solo hit rate (ratio 1.0003, target 0.95).
+With the buffers in RAM, and before the reservation change of finding P3 of the design review,
+the top-level performance tests of ``make test`` (seed 1) measured 0.500 lines per cycle on the
+response channel in ``perf_read_hits`` (target 0.45) and 0.485 lines per cycle on AXI R in
+``perf_stream_miss`` (target 0.40). In ``perf_isolation`` partition B kept its solo hit rate
+(ratio 1.0003, target 0.95). The current figures, 0.500, 0.444 and 1.0000 from the last
+``make test``, are in the README (Measured results).
 
 The rate is counted in simulated cycles. We also checked by hand that the testbench fails when the
 fill write is let past the victim read, when the poison pattern is left out of the merge, and when
@@ -494,15 +497,6 @@ No copy failed to build and none ran into a wall-clock time-out. The copies are 
        cycle 5,396. ``p_ready_registered`` fired much later
      - fill pops, the same cycle limit
 
-Open points
-===========
-
-- The fill command of a failed read that has a way gets its ``o_fill_closed`` pulse when it is
-  accepted, although the tracker closes only when its ``OP_FILL_ERR`` operation commits.
-  ``awl_mshr`` must ignore that pulse or use it consistently.
-- The slice interface document does not say what a merge does when it replaces every byte of a
-  word with a double-bit error. We write it with good check bits, as described above.
-
 Line buffers in RAM
 ===================
 
@@ -513,10 +507,11 @@ interface, section "RAM wrappers"). The wrapper gives read data in the cycle aft
 enable, holds it until the next read of the same wrapper, and returns the old contents on a read
 of the address written in the same cycle.
 
-The fill buffers (section "Fill buffers" above) and the write-data buffers (ingress unit note,
-section "Write data in RAM") are built this way, with the grant and load cycle of section "Bank
-timing" and the slot read port of section "Issue arbitration". The line store subsection below is
-still the plan, and the line store is held in flops as section "Line store" above describes.
+The fill buffers (section "Fill buffers" above), the line store (section "Line store" above and
+the subsection below) and the write-data buffers (ingress unit note, section "Write data in RAM")
+are built this way, with the grant and load cycle of section "Bank timing" and the slot read port
+of section "Issue arbitration". ``awl_data_store`` holds the line store in two ``awl_ram_2p``
+arrays.
 
 The slice ports, the poison, forwarding, write-back and reset rules, and the order of bank
 accesses do not change. Fill readers, bank writes, W and the response port keep their rates. Bank
@@ -550,16 +545,18 @@ Organisation
      - one write-data beat per cycle, into its beat's array
      - slot read, one line per cycle
    * - tracker payload (``awl_mshr_trk``)
-     - one ``TRACKERS`` x 114 array
-     - one tracker: line, set, way, way flag and four readers, row = tracker
-     - an allocation (whole row) or a merge (one reader slot, masked) per cycle
+     - two arrays of ``TRACKERS`` rows, ``u_fields`` (58 bits) and ``u_readers`` (56 bits)
+     - one tracker: line, set, way and way flag in ``u_fields``, four readers in ``u_readers``,
+       row = tracker
+     - an allocation (fields row and every reader slot) or a merge (one reader slot, masked) per
+       cycle
      - the fill command, one tracker per cycle
 
 On ``fakeregfile_32x46`` this is 12 macros per fill copy, 7 per line store array and 14 per
 write-data buffer, 66 macros in all. If the wrapper tiles onto ``fakeregfile_64x64`` instead it is
-8, 5 and 10, 46 in all. The choice is the wrapper's. The tracker payload at 64 trackers takes two
-``fakeregfile_64x64`` macros. The tracker unit note gives the reasons for the split between the
-payload RAM and the tracker flops.
+8, 5 and 10, 46 in all. The choice is the wrapper's. The tracker payload at 64 trackers takes one
+``fakeregfile_64x64`` macro per array, two in all. The tracker unit note gives the reasons for the
+split between the payload RAMs and the tracker flops.
 
 The present and poison bits of the line store, the error flags, readers and rows of the fill
 buffers, and the full-line flags of the write-data slots stay in flops. The line store and fill
@@ -652,21 +649,23 @@ No other array of the slice is above 4,096 bits. The largest ones, at full size:
    * - tracker set, way and way flag
      - 64 x 16 = 1,024
      - compared with the lookup set every cycle for the held ways
-   * - tracker reader lists
-     - 64 x 4 x 14 = 3,584
-     - below the limit. It is the one tracker field read by index only, so it could become a
-       64 x 56 two-port RAM if it grows
-   * - other tracker fields (state, count, partition, entry awaited, error)
-     - 64 x 17 = 1,088
+   * - other tracker fields (state, allocation flag, count, partition, entry awaited, error)
+     - 64 x 18 = 1,152
      - read by every tracker every cycle
    * - write-back entry lines (``awl_mshr_wb``)
      - 16 x 42 = 672
      - compared with the lookup line every cycle
    * - tag row write buffer, per tag bank (``awl_tagpipe_wbuf``)
-     - 2 x (672 + 9) = 1,362
+     - 1 x (672 + 9 + 1) = 682, one row with its address and valid bit
      - searched by row address on every lookup
-   * - tag pipeline window rows
-     - 3 x 672 = 2,016
+   * - tag pipeline P4 row
+     - 672
+     - written to its bank at commit
+   * - tag pipeline window, P4 to P6
+     - 907: the state bits of every way in P5 and P6 (2 x 16 x 11, P4 takes them from its row),
+       and in each of the three entries the changed tag and its way, the tier and parity flags of
+       every way, the ways whose tag it changed, the allocation, the tracker and write-back entry
+       taken, and the line of that entry
      - merged into every decision
    * - ingress header entries
      - 40 x 90 = 3,600, one entry per module
@@ -684,8 +683,9 @@ No other array of the slice is above 4,096 bits. The largest ones, at full size:
      - 2 x 289 = 578
      - small
 
-At 256 sets the tag rows are 720 bits wide, so a tag write buffer is 1,452 bits and the window is
-2,160. The tracker set field shrinks by three bits per tracker.
+At 256 sets the tag rows are 720 bits wide and the row address 6 bits, so a tag write buffer is
+727 bits, the P4 row 720 and the window 916. The tracker set field shrinks by three bits per
+tracker.
 
 Assertions and tests
 --------------------
@@ -695,18 +695,18 @@ fill copies (``p_reader_copy_not_written``, ``p_bank_copy_not_written``) and in 
 buffers (``p_read_not_written``), a load after every grant and a grant before every load
 (``p_load_follows_grant``, ``p_load_has_grant``), and one line store write per cycle counting
 copies in their write cycle (``p_one_store_write``). ``p_sram_spacing`` already keeps bank accesses
-two cycles apart. The line store ones (no read of an entry written in the same cycle, forwards and
-W never in one array in one cycle) come with the line store.
+two cycles apart. In ``awl_data_store``, ``p_read_not_written`` checks that no entry is read in the
+cycle it is written, and ``p_one_reader_per_array`` that forwards and W never read one array in
+one cycle.
 
 The data unit testbench models the slot port with data one cycle after the request. The rate
 test and the top-level performance tests measure whether the rates hold. The tests "fill hold"
 and "fill beat 1" of the unit testbench cover fill picks held by the response port and a fill
 command accepted in the cycle of its own beat 1, and the ``wdata`` configurations cover slot reads
-while beats land in other slots. These directed cases are still to be written:
+while beats land in other slots. The test "line store meetings" covers W reads with a forward
+fetch and a landing in one cycle, and a copy waiting in the cycle before a landing. These directed
+cases are still to be written:
 
-- W streaming back-to-back entries while a forward of one of them is fetched and a victim lands
-  in another;
-- a slot copy whose grant falls in the cycle before a landing, which must wait one cycle;
 - a partial write and a full write to one bank granted back to back from the gap cycles, under
   fills to the same bank;
 - reset in the cycle of a buffer read grant, with a read of the same port in the first cycle
