@@ -79,9 +79,14 @@ where the table says otherwise.
        whole-block layout.
      - layout failure
      - ``make pnr`` runs the 256-set slice whole if its cell count allows, otherwise unit by unit.
-     - ``make synth`` cell count. The 256-set slice is 542,478 cells, so ``make pnr`` lays it
-       out unit by unit. ``awl_cfg`` and ``awl_axi`` pass, and four units are still over the
-       limit.
+     - Cell count of the 256-set slice, synthesized with its unit boundaries kept (the flow's
+       synthesis step with ``AWL_SETS=256`` and ``SYNTH_HIERARCHICAL=1``, which
+       ``make netlist-check`` now runs): 542,478 cells on the RTL before the line buffers moved
+       into RAM, so ``make pnr`` lays it out unit by unit. ``make netlist-check`` gave 349,983
+       cells on the RTL of the seventh full-size ``make synth``. Synthesized alone at 256 sets
+       (``make pnr-synth-<module>``), only ``awl_data`` is over 60,000 cells, and it is laid out
+       by its sub-modules (DR-10). The layouts of ``awl_cfg``, ``awl_axi`` and ``awl_data_rsp``
+       pass (``make pnr-<module>``), and the others have not finished
    * - DR-10
      - At 256 sets, synthesized alone, ``awl_data`` is 238,142 cells, ``awl_ingress`` 89,031,
        ``awl_mshr`` 81,482 and ``awl_tagpipe`` 79,177. Each is past the 60,000 cells that one
@@ -125,7 +130,8 @@ where the table says otherwise.
      - starvation
      - Every request returned for want of a tracker or entry holds its own reservation of that
        pool until it commits, and free members are kept for the holders in age order.
-     - test ``cex_reserve`` and the message model (target ``cex_reserve``)
+     - test ``cex_reserve`` and the message model (counterexample ``cex_reserve`` of
+       ``make -C model counterexamples``, which writes ``build/cex_reserve.fail``)
    * - R5
      - A maintenance clean reports completion while its last write-backs wait for AXI W, so a
        device reads stale memory.
@@ -162,8 +168,8 @@ where the table says otherwise.
        are kept for the holders in age order, a request without a reservation needs more free
        members than there are holders, and the return that gives a reservation replays at once.
      - test ``cex_single_reservation``, the tag pipeline unit testbench, and the message model,
-       which checks the rule as built and shows the case with one reservation per pool (target
-       ``cex_single_reservation``)
+       which checks the rule as built and shows the case with one reservation per pool
+       (counterexample ``cex_single_reservation`` of ``make -C model counterexamples``)
    * - T1
      - ``RREADY`` computed from ``RID`` in the same cycle fails setup by 9 ps between the input and
        output delays of the memory port.
@@ -179,8 +185,9 @@ The plan that moves the fill buffers, the write-back line store and the WB and S
 buffers from flops into ``awl_ram_2p`` was reviewed in the same way, from the requirements, the
 architecture, the slice interface (section "RAM wrappers") and the plan itself (data bank notes,
 section "Line buffers in RAM", and ingress unit note, section "Write data in RAM"). The RTL was not
-read. The fixes of LB1 and LB4 are built with the fill buffers, the bank grant and load cycle and
-the slot read port. The line store part of the plan is not built yet.
+read. The fixes of LB1 and LB4 were built with the fill buffers, the bank grant and load cycle and
+the slot read port, and the line store part of the plan was built after them in
+``awl_data_store``, with the fixes of LB2 and LB3.
 
 .. list-table::
    :header-rows: 1
@@ -235,8 +242,10 @@ the slot read port. The line store part of the plan is not built yet.
        (data bank notes, section "Line store"). Data unit testbench, test "forwards under W" (one
        forward line every two cycles while W reads in every cycle). Tests
        ``corner_read_wb_buffer``, ``review_poll_wb_line`` and ``cex_late_forward`` with the
-       checker's response bound. ``make formal`` has not been run again. Its progress bound of 20
-       cycles is already exceeded by a read miss, which is slower than a forward
+       checker's response bound. ``make formal`` had not been run again, and its progress bound of
+       20 cycles was already exceeded by a read miss, which is slower than a forward. The bound
+       of ``formal/awl.sby`` is now 22 cycles for a lone request (24 for the first of two reads
+       that meet in one set), and ``make formal`` has passed with it (Formal proofs)
    * - LB4
      - The plan turns ``o_slot_rd_*`` into a request with data one cycle later and moves
        ``o_slot_release`` to the data cycle, but the slice interface, section "Data banks", still
@@ -264,7 +273,11 @@ We also checked these points and found no fault:
   netlist simulation, because ``fakeregfile_64x64`` and ``fakeregfile_128x64`` are modelled as
   one-port and ``fakeregfile_32x46`` ORs write data into the row and ignores the mask.
   ``syn/config.mk`` lists only fakeram macros and filters out only fakeram models, so it must gain
-  the chosen macro and its model.
+  the chosen macro and its model. The counts were wrong. As built they are 66 and 46, because
+  each 288-bit line store array takes 7 ``fakeregfile_32x46`` or 5 ``fakeregfile_64x64`` (data
+  bank notes, section "Organisation"). ``syn/config.mk`` now lists the three fakeregfile macros
+  in ``AWL_MACROS`` and leaves the project's own macro models under ``syn/ram`` out of the
+  synthesis sources.
 - Same-cycle meetings. A fill buffer is read only after both beats and its fill command, a line
   store entry only after its present bit or AW, and a write-data slot only after both beats and its
   commit. A row is rewritten only after its buffer, entry or slot is freed, and the forward count
@@ -284,7 +297,9 @@ We also checked these points and found no fault:
   flops and gate the RAM data. The write-data channels carry no poison, so there is nothing to
   carry through the write-data RAM.
 - With ``WB_CREDITS`` or ``ST_CREDITS`` at 1 the wrapper address would be ``$clog2(1) = 0`` bits
-  wide. The parameter table gives no minimum for the credits. It now gives 2 as the minimum of
-  every class, and ``awl_ingress_wdata`` stops elaboration below 2 slots.
+  wide. The parameter table gave no minimum for the credits. A minimum of 2, with an elaboration
+  stop in ``awl_ingress_wdata``, was set first. The table now gives 1 to 16 for every class, and
+  ``awl_ingress_wdata`` gives a one-slot class a RAM of two rows, whose second row is never
+  used, so the address is one bit wide. The formal build runs with ``ST_CREDITS = 1``.
 - The fill RAMs keep 16 rows at any ``TRACKERS``, and the two copies double the fill data state in
   a formal build that contains ``awl_data``.
