@@ -410,8 +410,10 @@ does not have, so the paths above were reported with ``report_checks`` on the sa
 Verification status
 ===================
 
-The unit has no testbench of its own. Verilator ``--lint-only -Wall`` and slang were run on it
-alone at the default parameters and at small credit counts, and on the whole slice at the default,
+The unit has no testbench of its own, except its write-data buffer ``awl_ingress_wdata``, which
+the data unit testbench builds alone in its ``wdata`` and ``wdata_macro`` configurations (section
+"Write data in RAM" below). Verilator ``--lint-only -Wall`` and slang were run on the unit alone
+at the default parameters and at small credit counts, and on the whole slice at the default,
 layout and formal parameters. Yosys elaboration of the slice found no latch, loop, undriven or
 multiply driven net. Its behaviour, including the starvation and issue rule assertions, is checked
 by the top-level tests.
@@ -484,9 +486,6 @@ same full-size testbench binary run by hand with the options that ``dv/run_tests
   cycle), ``perf_stream_miss`` (0.444), ``perf_isolation`` (1.0000 against 1.0000 alone),
   ``random_traffic_full`` (seed 5) and ``reset_first_cycle``.
 
-The mutant rows of the unit were not run after this change. Rows M27, M30 and M33 were moved to
-the new lines of their text, and their status is that of their last run on the old lines.
-
 Write data in RAM
 =================
 
@@ -495,9 +494,9 @@ beat, 8 x 288 at the default credits. A row holds 256 data bits followed by 32 b
 write-data beat is written into the RAM of its beat in the cycle it is accepted, so
 ``o_cwd_ready`` and ``o_swd_ready`` keep their rules. The arrays are under 4,096 bits each and are
 kept in macros with ``ALWAYS_MACROS``, because a write mask of the beat number would fan out to
-all 576 bits. The full-line flags stay in
-flops. ``SLOTS`` must be at least 2, which gives the RAM a one-bit address, so ``WB_CREDITS`` and
-``ST_CREDITS`` are at least 2.
+all 576 bits. The full-line flags stay in flops. A class of one slot (``WB_CREDITS`` or
+``ST_CREDITS`` of 1) keeps RAMs of two rows, whose second row is never used, so that the RAM
+address is one bit wide. The formal build has ``ST_CREDITS = 1``.
 
 A beat of a full-line write is stored with all 32 byte enables set, whatever the port carries.
 The flag comes from the request (a write accepted in the same cycle) or from the flop of its slot.
