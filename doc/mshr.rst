@@ -8,7 +8,7 @@ as fill commands, and sends the internal operation that drops the way of a faile
 the write-back buffer lives in the line store of ``awl_data``. Only the state of each entry is kept
 here. Port behaviour is fixed in the slice interface document (sections "Where requests meet",
 "Memory port", "Errors", "Reservation and return", "Commit record" and "Trackers, write-back
-entries and memory"). This note covers how the unit is built and the timing that it adds.
+entries and memory").
 
 The fields that the searches and the tracker states use in every cycle are held in flops: the line
 address, set, way, state, reader count, write-back reference and error flag of each tracker, and
@@ -275,29 +275,36 @@ and one of the fill fields, which together were larger than the line compare of 
 .. list-table::
    :header-rows: 1
 
-   * - Module at 256 sets
-     - Before, cells
-     - Before, flops
-     - Now, cells
-     - Now, flops
-   * - ``awl_mshr``
+   * - RTL
+     - ``awl_mshr`` cells
+     - ``awl_mshr`` flops
+     - ``awl_mshr_trk`` cells
+     - ``awl_mshr_trk`` flops
+   * - reader lists and fill fields in flops
      - 81,482
      - not recorded
-     - 46,229
-     - 6,084
-   * - ``awl_mshr_trk``
      - 72,190
      - 8,705
+   * - one payload RAM of 114 bits
+     - 46,229
+     - 6,084
      - 40,158
      - 5,125
+   * - two payload RAMs and the allocation flags of section "Trackers"
+     - 46,009
+     - 6,149 (64 flags and ``new_wait_r`` added)
+     - not measured
+     - not measured
+   * - field load by allocation (section "Commit field loads"), current
+     - 46,455
+     - 6,149
+     - not measured
+     - not measured
 
-The figures are from ``make pnr-synth-awl_mshr`` and ``make pnr-synth-awl_mshr_trk`` (ASAP7, flat,
-before placement), before and after the payload RAM. The two ``fakeregfile_64x64`` macros of the
-payload RAM are counted as two cells. ``awl_mshr`` has not been laid out. With the payload split
-in two RAMs and the allocation flags of section "Trackers", ``make pnr-synth-awl_mshr`` gives
-46,009 cells and 6,149 flops for ``awl_mshr`` (64 flags and ``new_wait_r`` added), still on two
-macros. With the field load of section "Commit field loads" it gives 46,455 cells and the same
-flops.
+The figures are from ``make pnr-synth-awl_mshr`` and ``make pnr-synth-awl_mshr_trk`` at 256 sets
+(ASAP7, flat, before placement). The two ``fakeregfile_64x64`` macros of the payload RAMs are
+counted as two cells. A layout of ``awl_mshr`` was started and stopped in the first pass of
+detailed routing, and none has finished (synthesis note, section "Unit layouts").
 
 Commit timing
 =============
