@@ -13,8 +13,7 @@ in which an operation leaves the pipeline with its decision is its commit, and t
 is the slice order. Every read returns the data of the last write to its line that committed before
 it.
 
-This note gives everything seen at the ports and registers, then the interfaces between the units
-inside the slice. The register map is in the register map document (doc/registers.rst).
+The registers, their fields and the maintenance rules are specified in the document "Register map".
 
 Parameters
 ==========
