@@ -123,9 +123,34 @@ What was run
 ============
 
 The unit was linted alone with Verilator ``-Wall`` and slang at the default parameters and with
-``TRACKERS`` set to 4 and to 40, and read by Yosys at the default parameters with no latch and no failed ``check``. A throwaway testbench drove
-20,000 cycles of random AR and AW traffic against a memory that interleaved R beats across IDs,
-delayed B, and toggled ``WREADY``, ``AWREADY`` and ``ARREADY``, with every assertion enabled. All
-fills, write beats and B responses matched. With ``WREADY`` and ``AWREADY`` held high, W issued one
-beat in every cycle that the order FIFO held an entry. The unit has no testbench in the project.
-The top-level tests cover it.
+``TRACKERS`` set to 4 and to 40, and read by Yosys at the default parameters with no latch and no
+failed ``check``. A throwaway testbench drove 20,000 cycles of random AR and AW traffic against a
+memory that interleaved R beats across IDs, delayed B, and toggled ``WREADY``, ``AWREADY`` and
+``ARREADY``, with every assertion enabled. All fills, write beats and B responses matched. With
+``WREADY`` and ``AWREADY`` held high, W issued one beat in every cycle that the order FIFO held an
+entry. That testbench is not in the repository, so these runs cannot be repeated from it.
+
+The unit has no testbench of its own. These tests of ``dv/tests/list.txt`` drive it through the
+slice, with its assertions on:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What reaches ``awl_axi``
+   * - ``random_traffic`` (seeds 1 to 4), ``random_traffic_full`` (seeds 5 and 6)
+     - random stalls on AR, AW, W, R and B, read data reordered and interleaved across IDs, read
+       and write errors on a few lines, and a phase of slow memory that fills every tracker and
+       write-back entry
+   * - ``corner_fill_interleave``
+     - bursts of all 16 read IDs interleaved with every first beat ahead of the second beats,
+       reordered, with R held off at intervals
+   * - ``axi_errors``
+     - an ``RRESP`` error on a line with three merged readers, and a ``BRESP`` error on a
+       write-back
+   * - ``corner_read_wb_buffer``
+     - W held off while reads of the buffered line wait, then B one cycle after the burst
+   * - ``perf_stream_miss``
+     - back-to-back AR and R at a fixed read latency of 100 cycles
+   * - ``reset_mid_traffic``
+     - resets in the middle of random traffic with reads at 10 to 30 cycles of latency
