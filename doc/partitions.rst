@@ -12,7 +12,7 @@ Partition table
 
 The table has 32 entries of ``part_entry_t`` held in flops and reset to ``PART_ENTRY_RESET`` (mode
 off, all ways, allocate, minimum 0, maximum 65535). A table write from ``awl_cfg`` replaces a whole
-entry in one cycle. Three combinational read ports are provided:
+entry in one cycle. Two combinational read ports are provided:
 
 .. list-table::
    :header-rows: 1
@@ -119,4 +119,46 @@ Both units were linted alone with Verilator ``-Wall`` and slang, and read by Yos
 and no failed ``check``. A throwaway testbench ran 30,000 cycles of random commits, table writes,
 slot releases and hint backpressure against a behavioural model of the counters, the one-cycle
 flags, the quota answer and the hint queue, with every assertion enabled. It saw merges and drops,
-and no mismatch. Neither unit has a testbench in the project. The top-level tests cover them.
+and no mismatch. That testbench is not in the repository, so these runs cannot be repeated from
+it.
+
+Neither unit has a testbench of its own. The register unit testbench (register map, section "Unit
+testbench") builds ``awl_part`` behind ``awl_cfg`` and checks table commits and occupancy reads.
+These tests of ``dv/tests/list.txt`` drive both units through the slice, with their assertions
+on. At every quiescent point the checker compares the occupancy of each partition, counted from
+the commit record, with its valid lines in the tag rows, and an ``OCC`` register read while the
+slice is quiet with the same count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What reaches ``awl_part`` and ``awl_stash``
+   * - ``part_mode_changes`` (seeds 1 and 2)
+     - enforcement mode, way mask, quota, allocation policy and stash mode changed under traffic,
+       with every ``OCC`` register compared with the model at quiescent points
+   * - ``part_commit_atomic``
+     - way mask and allocation policy committed together many times under misses of the
+       partition
+   * - ``victim_quota`` (small and full size), ``victim_tiers_traffic`` (seeds 1 and 2)
+     - the over-maximum, at-maximum and above-minimum flags in victim choice, directed and under
+       traffic
+   * - ``corner_mask_shrink``
+     - a way mask shrunk while dirty lines in the removed ways are hit
+   * - ``perf_isolation``
+     - two partitions with way masks, one streaming misses
+   * - ``stash_modes``
+     - stashes in each stash mode, write-through over the maximum, hint merging and drops on a
+       full queue
+   * - ``stash_quota_hints``
+     - full-line stash misses at and over the maximum in way-mask and quota modes, reads sent as
+       hints arrive, and the hint channel held
+   * - ``stash_hit_hints``
+     - partial stash hits in every stash mode, stashes without a hint, and stash mode 3
+   * - ``hint_queue_edge``
+     - a full hint queue with its head leaving in the cycle a new hint joins, equal and distinct
+   * - ``corner_stash_evict``
+     - a stash to a line whose dirty eviction is in flight
+   * - ``random_traffic`` (seeds 1 to 4), ``random_traffic_full`` (seeds 5 and 6)
+     - partition, enforcement, allocation and stash modes changed under random traffic with
+       stashes and backpressure
