@@ -401,3 +401,71 @@ to the first read that shows completion.
 
 In ``maint_bound_urgent`` the load keeps at most four requests of each class waiting, so the WB and
 ST classes seldom take their whole weight of 15, and the walks stay well inside the bound.
+
+Unit testbench
+==============
+
+``dv/unit/cfg/run.sh`` builds ``awl_cfg`` with ``awl_part`` behind it in Verilator and drives them
+from a C++ test (``dv/unit/cfg/awl_cfg_test.cpp``). ``awl_cfg_harness`` puts both units on flat
+ports for it. The test takes every register offset, reset value and field mask from
+``sw/awl_regs.h``, so the header is checked against the RTL as well. It plays the APB master, the
+maintenance slot of the ingress (at most four operations in flight, each committed after a random
+delay, some returned and committed later), the commit record with its write-back entry
+allocations and frees, and the error and injection reports of the other units. The build has
+assertions on and random initial state, and collects line coverage unless ``COVERAGE=0``. The
+seed is ``SEED``, 1 by default.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Configuration
+     - Parameters
+   * - ``small``
+     - ``SETS = 16``, ``WAYS = 4``, ``WB_ENTRIES = 4``
+   * - ``full``
+     - ``SETS = 2048``, ``WAYS = 16``, ``WB_ENTRIES = 16``
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``reset_values``
+     - no APB answer and no control output in reset, every register at its reset value from the
+       first access after reset, ``STATUS.INIT_DONE`` after the walk
+   * - ``stalled_access_after_reset``
+     - an access phase begun in reset gets a wait state and then reads ``ID``
+   * - ``read_write_masks``
+     - ones, zeros and a pattern through every RW register, and WO and W1C registers after a
+       write of ones
+   * - ``read_only``
+     - refused writes to every RO register and to the ``OCC`` and live partition registers
+   * - ``strobes``
+     - refused writes with partial ``PSTRB`` to ``CTRL``, ``IRQ_ENABLE``, ``PART_COMMIT``,
+       ``MAINT_CMD`` and ``INJECT``
+   * - ``undecoded``
+     - ``PSLVERR`` and zero data at every unmapped address below 0x1000, address bits 1:0 ignored
+   * - ``irq_and_w1c``
+     - each interrupt source with its enable, clears of its own and other bits, an event in the
+       cycle of its clear, and the sticky ``STATUS.OCC_INEXACT``
+   * - ``counters_and_logs``
+     - error counts and log priority across banks and sources, a log event during its clear, and
+       the event counters after 400 random commits, some returned
+   * - ``injection``
+     - ``INJECT`` bits cleared by their done reports, also in the cycle of a write
+   * - ``partition_commit``
+     - ``CTRL`` and ``ARB_WEIGHT`` outputs, the reserved stash and partition mode 3, staging and
+       ``PART_COMMIT`` into one table entry in one cycle, and occupancy from commits read in ``OCC``
+   * - ``maintenance``
+     - clean and invalidate by range and by partition: every operation in set and way order, a
+       refused second start, completion after every write-back entry occupied at the last commit
+       has been freed and within three cycles of it, ``WR_ERR`` from a write error, returned
+       operations, a slow ingress and write-back traffic of other requests
+   * - ``maintenance_during_init``
+     - a command started during the tag initialization walk is held and runs after it
+   * - ``reset_mid_command``
+     - a reset drops a running command, and the first access after it starts a new one
+
+``make test`` runs both configurations, and ``dv/run_tests.sh unit/cfg`` runs them alone. The
+mutant rows of ``awl_cfg`` (``M17`` to ``M20``) run against ``unit/cfg/small`` (Mutation checks).
+The results of single tests are not recorded in this note.
