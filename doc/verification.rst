@@ -486,6 +486,13 @@ Tests
        reserved stash opcodes, misrouted read, write and stash) back to back, without and then with
        60% backpressure on responses and completions. Each class must return exactly one credit
        per request, and the checker's credit rule holds throughout (see Credit returns)
+   * - ``quota_set_limit``
+     - small, full
+     - a quota partition held at its maximum sends read misses into a set of its own lines and
+       those of a partition over its maximum, into a set with no line of its own (full, then with
+       one way invalidated), and into a set whose only own line is held by its own first miss
+       with R held. The write-backs, the ARs, ``OCC`` and later hits and misses must follow the
+       quota rule (see Quota at the set limit)
 
 Victim cases
 ------------
@@ -568,6 +575,37 @@ shared by the cases, so its ``OCC`` is compared by difference.
      - above minimum
      - way mask 0
      - none, written through
+
+Quota at the set limit
+----------------------
+
+The interface specification (sections "Partitions" and "Victim choice") lets a partition in quota
+mode whose occupancy is at or over its maximum replace only its own lines. Without an own line
+among the candidate ways the miss does not allocate and is still served. When every own line of
+the set is held by an open tracker, the miss sleeps until a tracker of the set closes and then
+chooses again. ``quota_set_limit`` puts partition A in quota mode with its maximum equal to its
+occupancy, waits for the flags to settle, and sends its misses one at a time into three sets:
+
+- Own lines. A holds the low half of the ways and B the high half, both with dirty lines. B is over
+  its maximum and A's lines are hit first, so that the tiers and RRIP alone would take a line of
+  B. Each of ``2 x WAYS`` read misses of A must write back exactly one line that A still held and
+  no line of B. A write hit then makes the new line dirty, so that its own eviction shows as well.
+  At the end the lines that A still holds hit, those it replaced miss, every line of B hits and
+  ``OCC`` of A stays at its maximum.
+- No own line. B fills the set and A holds its maximum in another set. Two lines are each read
+  twice by A, and each read must go to memory. A full-line write is written through and a partial
+  write around, each reaching memory once, and no line of B is written back. After one line of B
+  is invalidated, a read of A must still not allocate, because an invalid way is a candidate but
+  not a line of A.
+- Held own line. A holds one way and B the others. A's first miss replaces A's line with R held,
+  so that its tracker keeps the way. A second miss of A to the set must send no AR in the next 400
+  cycles. Once R is released, its AR must come after the last R beat of the first fill, it must be
+  answered after the first read, and it must then have replaced the first line, with every line
+  of B still present.
+
+Hits and misses are read by a no-allocate observer partition, whose misses show as ARs and leave
+the set unchanged. The checker takes every allocation against the tiers and the own-line rule as
+in the other tests.
 
 Hint queue edge
 ---------------
@@ -787,8 +825,11 @@ test named in the second column was added for it.
      - ``victim_quota``, the checker's tier check, ``victim_tiers_traffic``
    * - quota mode: a partition at or over its maximum replaces only its own lines, and does not
        allocate without one; an empty mask does not allocate; the miss is still served
-     - ``victim_quota``, the checker's tier check (own lines under traffic),
+     - ``victim_quota``, ``quota_set_limit``, the checker's tier check (own lines under traffic),
        ``victim_tiers_traffic``
+   * - quota mode: a miss at the maximum whose own lines in the set are all held by trackers
+       sleeps until a tracker of the set closes
+     - ``quota_set_limit``
    * - enforcement mode 3 acts as quota mode, stash mode 3 as LLC plus hint
      - ``victim_quota``, ``stash_hit_hints``
    * - a stash hit, partial or full, sends a hint only in mode LLC plus hint and only when
@@ -897,6 +938,9 @@ than 16 bursts in flight):
   hint channel is held (``stash_quota_hints``);
 - a victim taken against the RRIP order from each tier, a requester at its maximum restricted to
   its own lines, and no allocation at the maximum and with an empty mask (``victim_quota``);
+- a quota requester at its maximum replacing its own lines over many misses, missing twice into a
+  set without an own line, and waiting on its only own line held by a tracker
+  (``quota_set_limit``);
 - a maintenance operation on a way held by an open tracker (``maint_held_way``);
 - at least 50 table commits under misses of the partition (``part_commit_atomic``);
 - a new hint and a hint equal to the head arriving one cycle before, in and one cycle after the
@@ -1051,3 +1095,11 @@ and 3,256 victims in the two seeds of ``victim_tiers_traffic`` and skipped 29 an
 ``corner_same_set_pairs``, ``corner_fill_interleave`` and ``victim_quota`` ran the same way and
 passed. ``random_traffic_full``, ``maint_bound``, the performance tests, the unit testbenches and
 the netlist test were not run after these changes.
+
+``quota_set_limit`` was then added and ran by ``dv/run_tests.sh`` without coverage, at the small
+and the full size, and passed at both. The tier check took 24 and 90 victims, 10 and 34 of them
+from a requester at its maximum, and skipped none. In the held case the second miss sent its AR 15
+cycles after the last R beat of the first fill at both sizes. In a copy of the test that put A in
+way-mask mode instead of quota mode, each of the three cases failed on its own checks: lines of B
+written back, A's repeated reads served from the cache, and the second miss sending its AR while
+the way was held. No other test was run after this one was added.
