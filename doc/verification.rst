@@ -582,7 +582,7 @@ Quota at the set limit
 The interface specification (sections "Partitions" and "Victim choice") lets a partition in quota
 mode whose occupancy is at or over its maximum replace only its own lines. Without an own line
 among the candidate ways the miss does not allocate and is still served. When every own line of
-the set is held by an open tracker, the miss sleeps until a tracker of the set closes and then
+the set is held by an open tracker, the miss sleeps until a tracker closes and then
 chooses again. ``quota_set_limit`` puts partition A in quota mode with its maximum equal to its
 occupancy, waits for the flags to settle, and sends its misses one at a time into three sets:
 
@@ -828,7 +828,7 @@ test named in the second column was added for it.
      - ``victim_quota``, ``quota_set_limit``, the checker's tier check (own lines under traffic),
        ``victim_tiers_traffic``
    * - quota mode: a miss at the maximum whose own lines in the set are all held by trackers
-       sleeps until a tracker of the set closes
+       sleeps until a tracker closes
      - ``quota_set_limit``
    * - enforcement mode 3 acts as quota mode, stash mode 3 as LLC plus hint
      - ``victim_quota``, ``stash_hit_hints``
