@@ -494,9 +494,10 @@ Enforcement modes:
 - Off: a miss may allocate into any way. Mask and quota are ignored.
 - Way mask: victims are chosen only among the ways of the mask.
 - Way mask plus quota: as way mask, and a partition whose occupancy is at or over its maximum may
-  replace only its own lines. If it has no own line in the mask's ways of the set, it does not
-  allocate. If its own lines there are all held by open trackers, the request sleeps until a
-  tracker closes, as when every candidate is held, and then chooses again.
+  replace only its own lines, and an invalid way is not one of them. If it has no own line in the
+  mask's ways of the set, it does not allocate. If its own lines there are all held by open
+  trackers, the request sleeps until a tracker closes, as when every candidate is held, and then
+  chooses again.
 
 A miss that does not allocate (no-allocate policy, quota with no own line, or an empty mask) is
 still served. A read is answered from the fill buffer, a full-line write is written through to
