@@ -298,7 +298,7 @@ Unit testbench
 ==============
 
 ``dv/unit/data/run.sh`` builds two tops with Verilator, ``awl_data_tb`` and
-``awl_ingress_wdata_tb``, in the five configurations below (``--configs`` lists them), and runs
+``awl_ingress_wdata_tb``, in the nine configurations below (``--configs`` lists them), and runs
 them with assertions on and random initial state. ``awl_data_tb`` plays the tag pipeline, ingress
 slots, the trackers and the AXI side, and checks every response, line store beat, slot release,
 fill close and ECC event against a behavioural line memory. Memory is updated from the W beats,
@@ -330,8 +330,22 @@ The configurations are:
    * - ``wdata_macro``
      - ``awl_ingress_wdata_tb``
      - as ``wdata``, with the synthesis copy of ``awl_ram_2p``
+   * - ``wdata_one``
+     - ``awl_ingress_wdata_tb``
+     - ``SLOTS = 1``, behavioural ``awl_ram_2p`` of two rows, whose second row is never used
+   * - ``wdata_one_macro``
+     - ``awl_ingress_wdata_tb``
+     - as ``wdata_one``, with the synthesis copy of ``awl_ram_2p``
+   * - ``wdata_two``
+     - ``awl_ingress_wdata_tb``
+     - ``SLOTS = 2``, behavioural ``awl_ram_2p``
+   * - ``wdata_two_macro``
+     - ``awl_ingress_wdata_tb``
+     - as ``wdata_two``, with the synthesis copy of ``awl_ram_2p``
 
-Coverage is not collected in the two macro configurations.
+The one-slot class is the smallest that the slice interface allows for ``WB_CREDITS`` and
+``ST_CREDITS``, and it is the only size at which the RAM has more rows than the class has slots.
+Coverage is not collected in the four macro configurations.
 
 .. list-table::
    :header-rows: 1
@@ -397,17 +411,21 @@ Coverage is not collected in the two macro configurations.
        from before the reset shows up as a close that no tracker owes or as wrong read data
    * - full and partial turns (``wdata`` configurations)
      - a partial write, two full-line writes and a partial write on every slot in turn, each
-       pushed into an empty queue with its beat 0 in the same cycle, then rounds of eight writes
-       pushed while beats are held, so that every write after the first waits behind another,
+       pushed into an empty queue with its beat 0 in the same cycle, then rounds of one write per
+       slot pushed while beats are held, so that every write after the first waits behind another,
        then full-line writes whose beats follow some cycles after the push. Full-line writes carry
        byte enables that are not all set, and every line must read back with all of them set.
        Fails unless each of these was seen: a full-line write to a slot last used by a partial
        one, the reverse, a full-line beat 0 into an empty queue, and a full-line write pushed
-       behind waiting writes
+       behind waiting writes. A class of one slot never has two writes waiting, so at one slot
+       the last of these checks is skipped and the skip is printed with its reason
    * - slot reads (``wdata`` configurations)
      - 20,000 cycles of random writes and slot reads, full-line and partial, with reads in cycles
        in which a beat lands in another slot. Each line is checked in the cycle after its read and
-       in every cycle until the next read
+       in every cycle until the next read. Fails unless some read, and some partial read, fell in
+       a cycle with a beat, and some write was pushed into a slot in the cycle after its read,
+       which rewrites the row while the port still shows its line. At one slot no beat can land
+       while the slot is read, so the first two checks are skipped and the skip is printed
 
 Results of ``dv/unit/data/run.sh`` with seed 1:
 
@@ -702,8 +720,8 @@ one cycle.
 The data unit testbench models the slot port with data one cycle after the request. The rate
 test and the top-level performance tests measure whether the rates hold. The tests "fill hold"
 and "fill beat 1" of the unit testbench cover fill picks held by the response port and a fill
-command accepted in the cycle of its own beat 1, and the ``wdata`` configurations cover slot reads
-while beats land in other slots. The test "line store meetings" covers W reads with a forward
+command accepted in the cycle of its own beat 1, and the ``wdata`` configurations of two and eight
+slots cover slot reads while beats land in other slots. The test "line store meetings" covers W reads with a forward
 fetch and a landing in one cycle, and a copy waiting in the cycle before a landing. These directed
 cases are still to be written:
 

@@ -411,8 +411,8 @@ Verification status
 ===================
 
 The unit has no testbench of its own, except its write-data buffer ``awl_ingress_wdata``, which
-the data unit testbench builds alone in its ``wdata`` and ``wdata_macro`` configurations (section
-"Write data in RAM" below). Verilator ``--lint-only -Wall`` and slang were run on the unit alone
+the data unit testbench builds alone at one, two and eight slots in its six ``wdata``
+configurations (section "Write data in RAM" below). Verilator ``--lint-only -Wall`` and slang were run on the unit alone
 at the default parameters and at small credit counts, and on the whole slice at the default,
 layout and formal parameters. Yosys elaboration of the slice found no latch, loop, undriven or
 multiply driven net. Its behaviour, including the starvation and issue rule assertions, is checked
@@ -496,7 +496,8 @@ write-data beat is written into the RAM of its beat in the cycle it is accepted,
 kept in macros with ``ALWAYS_MACROS``, because a write mask of the beat number would fan out to
 all 576 bits. The full-line flags stay in flops. A class of one slot (``WB_CREDITS`` or
 ``ST_CREDITS`` of 1) keeps RAMs of two rows, whose second row is never used, so that the RAM
-address is one bit wide. The formal build has ``ST_CREDITS = 1``.
+address is one bit wide. The formal build has ``ST_CREDITS = 1``, and the ``wdata_one``
+configurations of the data unit testbench build the buffer with one slot.
 
 A beat of a full-line write is stored with all 32 byte enables set, whatever the port carries.
 The flag comes from the request (a write accepted in the same cycle) or from the flop of its slot.
@@ -522,4 +523,7 @@ the next read, and runs on the behavioural wrapper and on the synthesis copy of 
 its macro models. A directed test puts full-line and partial writes on one slot in turn, sends
 the beat 0 of a full-line write into an empty queue, and pushes full-line writes behind writes
 that wait for data. Full-line writes carry byte enables that are not all set, and they must read
-back with all of them set.
+back with all of them set. The testbench runs at eight, two and one slots. At one slot a write
+never waits behind another and no beat lands while the slot is read, so the checks that need a
+second slot are skipped there, each with a printed reason, and every write rewrites the row whose
+line the read port is still showing.

@@ -123,6 +123,9 @@ module awl_ingress_wdata_tb
   int partial_after_full;
   int full_empty_beat0;  // full-line write pushed into an empty queue with its beat 0
   int full_behind_waiting;  // full-line write pushed while other writes wait for data
+  int reused_after_read;  // write pushed into a slot in the cycle after its read
+  int just_read_slot;  // slot read in the cycle that ended, or -1
+  int skips;
   bit random_on;
   int read_percent;
   int beat_percent;
@@ -130,6 +133,11 @@ module awl_ingress_wdata_tb
   function automatic void fail(string message);
     errors++;
     $display("ERROR cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic void skip(string check, string reason);
+    skips++;
+    $display("SKIP %s: %s", check, reason);
   endfunction
 
   // Byte enables of a partial write, never all set.
@@ -150,6 +158,7 @@ module awl_ingress_wdata_tb
   endfunction
 
   function automatic void push_write(int slot, bit is_full, line_be_t port_be);
+    if (slot == just_read_slot) reused_after_read++;
     state[slot] = SLOT_WAITING;
     data[slot]  = rand_line();
     full[slot]  = is_full;
@@ -168,9 +177,10 @@ module awl_ingress_wdata_tb
       req_push <= 1'b0;
       wd_valid <= 1'b0;
       rd_valid <= 1'b0;
-      read_now  = 1'b0;
-      beat_now  = 1'b0;
+      read_now = 1'b0;
+      beat_now = 1'b0;
       have_line = 1'b0;
+      just_read_slot = -1;
     end else begin
       model_cycle();
     end
@@ -189,7 +199,9 @@ module awl_ingress_wdata_tb
     end
 
     fire = beat_now && wd_ready;
+    just_read_slot = -1;
     if (read_now) begin
+      just_read_slot = read_slot;
       if (fire) begin
         reads_with_beat++;
         if (!full[read_slot]) partial_reads_with_beat++;
@@ -327,7 +339,12 @@ module awl_ingress_wdata_tb
     if (full_after_partial == 0) fail("no full-line write to a slot last used by a partial one");
     if (partial_after_full == 0) fail("no partial write to a slot last used by a full-line one");
     if (full_empty_beat0 == 0) fail("no full-line write with its beat 0 into an empty queue");
-    if (full_behind_waiting == 0) fail("no full-line write pushed behind waiting writes");
+    if (SLOTS > 1) begin
+      if (full_behind_waiting == 0) fail("no full-line write pushed behind waiting writes");
+    end else begin
+      skip("full-line write pushed behind waiting writes",
+           "a class of one slot has at most one write waiting for data");
+    end
   endtask
 
   int passed;
@@ -356,6 +373,9 @@ module awl_ingress_wdata_tb
     partial_after_full = 0;
     full_empty_beat0 = 0;
     full_behind_waiting = 0;
+    reused_after_read = 0;
+    just_read_slot = -1;
+    skips = 0;
     random_on = 1'b0;
     read_percent = 50;
     beat_percent = 80;
@@ -385,12 +405,22 @@ module awl_ingress_wdata_tb
     if (beat_q.size() != 0 || pick_slot(SLOT_READY) >= 0 || pick_slot(SLOT_WAITING) >= 0)
       fail("slots left undrained");
 
-    if (reads_with_beat == 0) fail("no slot read in a cycle with a beat");
-    if (partial_reads_with_beat == 0) fail("no partial slot read in a cycle with a beat");
-    $display("reads %0d, lines %0d, reads with a beat %0d (partial %0d), held line checks %0d",
-             reads, lines_done, reads_with_beat, partial_reads_with_beat, held_checks);
+    if (SLOTS > 1) begin
+      if (reads_with_beat == 0) fail("no slot read in a cycle with a beat");
+      if (partial_reads_with_beat == 0) fail("no partial slot read in a cycle with a beat");
+    end else begin
+      skip("slot read in a cycle with a beat",
+           "a class of one slot takes beats only while its slot waits for data, never while it is read");
+      skip("partial slot read in a cycle with a beat",
+           "as for any slot read in a cycle with a beat");
+    end
+    if (reused_after_read == 0) fail("no write pushed into a slot in the cycle after its read");
+    $display(
+        "reads %0d, lines %0d, reads with a beat %0d (partial %0d), held line checks %0d, writes into the slot read in the cycle before %0d",
+        reads, lines_done, reads_with_beat, partial_reads_with_beat, held_checks,
+        reused_after_read);
     score();
-    $display("%0d errors", errors);
+    $display("%0d errors, %0d checks skipped", errors, skips);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

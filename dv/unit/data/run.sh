@@ -38,6 +38,10 @@ configs=(
   "small_macro|awl_data_tb|syn|-GSETS=4 -GWAYS=4 -GWB_ENTRIES=4"
   "wdata|awl_ingress_wdata_tb|rtl|"
   "wdata_macro|awl_ingress_wdata_tb|syn|"
+  "wdata_one|awl_ingress_wdata_tb|rtl|-GSLOTS=1"
+  "wdata_one_macro|awl_ingress_wdata_tb|syn|-GSLOTS=1"
+  "wdata_two|awl_ingress_wdata_tb|rtl|-GSLOTS=2"
+  "wdata_two_macro|awl_ingress_wdata_tb|syn|-GSLOTS=2"
 )
 
 if [[ $build_dir == --configs ]]; then
@@ -69,7 +73,10 @@ for entry in "${configs[@]}"; do
     :
   fi
   result=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -1 || true)
-  if [ -n "$result" ] && [ "${result#* passed, }" = "0 failed" ] && ! grep -q '%Error' "$log"; then
+  # A check that a configuration cannot reach is printed as SKIP with its reason, and counted here.
+  skipped=$(grep -c '^SKIP ' "$log" || true)
+  [[ $skipped -gt 0 ]] && result="$result, $skipped checks skipped"
+  if [ -n "$result" ] && [[ $result == *" passed, 0 failed"* ]] && ! grep -q '%Error' "$log"; then
     echo "PASS $name: $result $(grep '^RATE' "$log" || true)"
     passed=$((passed + 1))
   else
