@@ -450,9 +450,30 @@ Results of ``dv/unit/data/run.sh`` with seed 1:
    * - ``wdata_macro``
      - 2 passed, 0 failed
      -
+   * - ``wdata_one``
+     - 2 passed, 0 failed, 3 checks skipped
+     -
+   * - ``wdata_one_macro``
+     - 2 passed, 0 failed, 3 checks skipped
+     -
+   * - ``wdata_two``
+     - 2 passed, 0 failed
+     -
+   * - ``wdata_two_macro``
+     - 2 passed, 0 failed
+     -
+
+The skipped checks at one slot are the full-line write behind waiting writes and the two reads in
+a cycle with a beat (section "Unit testbench" above). The six ``wdata`` rows are from
+``COVERAGE=0 JOBS=2 dv/run_tests.sh`` with those six configurations, after the one-slot and
+two-slot configurations were added. At one slot the random test made 3,366 reads, and 1,338
+writes went into the slot in the cycle after its read.
 
 With ``SEED=2`` the ``small`` configuration passed its 15 tests (0.500 lines per cycle) and
-``wdata`` its two. Seeds 3 and 4, and seed 2 in the other configurations, were not run.
+``wdata`` its two. The four one-slot and two-slot configurations also passed with ``SEED=2`` and
+``SEED=3``, with the same three skips at one slot. Seed 4 in these four, seeds 3 and 4 in the
+five older configurations, and seed 2 in ``full``, ``small_macro`` and ``wdata_macro`` were not
+run.
 
 With the buffers in RAM, and before the reservation change of finding P3 of the design review,
 the top-level performance tests of ``make test`` (seed 1) measured 0.500 lines per cycle on the
