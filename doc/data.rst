@@ -497,11 +497,12 @@ Planted faults
 The faults below are deliberate test bugs. Each was applied by hand to a copy of the RTL, never
 to the working tree or to a switch in the product, and ``dv/unit/data/run.sh`` was run on the copy
 with seed 1 and without coverage. They check the tests of the registered fill flags, the
-full-line byte enables and the slot release. A copy was first run with assertions on. Where an
-assertion gave the first error, or the fault needed the watchdog, it was also built with
-``--no-assert`` to see what the model checks find alone. A catch is an assertion, a model check
-or the cycle limit of a wait in the testbench (``wait_quiet``, which fails with "no quiet point").
-No copy failed to build and none ran into a wall-clock time-out. The copies are not kept.
+full-line byte enables, the slot release and the one-slot write-data buffer. A copy was first run
+with assertions on. Where an assertion gave the first error, or the fault needed the watchdog, it
+was also built with ``--no-assert`` to see what the model checks find alone. A catch is an
+assertion, a model check or the cycle limit of a wait in the testbench (``wait_quiet``, which
+fails with "no quiet point"). No copy failed to build and none ran into a wall-clock time-out. The
+copies are not kept.
 
 .. list-table::
    :header-rows: 1
@@ -535,6 +536,15 @@ No copy failed to build and none ran into a wall-clock time-out. The copies are 
      - fill pops, cycle limit (no quiet point after 4,000 cycles, one tracker left open) at
        cycle 5,396. ``p_ready_registered`` fired much later
      - fill pops, the same cycle limit
+   * - ``awl_ingress_wdata`` reads the last RAM row instead of the row of the slot whenever the
+       RAM has more rows than the class has slots (``read_index`` set to ``INDEX_W'(ROWS - 1)``
+       when ``SLOTS != ROWS``), so a one-slot class reads its unused second row. The fault only
+       matters at one slot
+     - ``wdata_one``, ``wdata_one_macro``
+     - full and partial turns, model check (slot line data, then slot line byte enables) on the
+       first read, cycle 8. The slot read test also failed in both configurations. No assertion
+       fired. ``wdata`` and ``wdata_two`` passed on the same copy
+     - not run
 
 Line buffers in RAM
 ===================
