@@ -297,13 +297,14 @@ until both levels are low, so one request corrupts one write.
 Unit testbench
 ==============
 
-``dv/unit/data/run.sh`` builds ``awl_data_tb`` with Verilator at two sizes and runs it with
-assertions on and random initial state. The testbench plays the tag pipeline, ingress slots, the
-trackers and the AXI side, and checks every response, line store beat, slot release, fill close
-and ECC event against a behavioural line memory. Memory is updated from the W beats, so write-back
-data is also checked when a line is read back from memory later. The slot line is driven in the
-cycle after its read and random data in every other cycle, and every release must name the slot
-read in the cycle before.
+``dv/unit/data/run.sh`` builds two tops with Verilator, ``awl_data_tb`` and
+``awl_ingress_wdata_tb``, in the nine configurations below (``--configs`` lists them), and runs
+them with assertions on and random initial state. ``awl_data_tb`` plays the tag pipeline, ingress
+slots, the trackers and the AXI side, and checks every response, line store beat, slot release,
+fill close and ECC event against a behavioural line memory. Memory is updated from the W beats,
+so write-back data is also checked when a line is read back from memory later. The slot line is
+driven in the cycle after its read and random data in every other cycle, and every release must
+name the slot read in the cycle before.
 
 The configurations are:
 
@@ -329,8 +330,22 @@ The configurations are:
    * - ``wdata_macro``
      - ``awl_ingress_wdata_tb``
      - as ``wdata``, with the synthesis copy of ``awl_ram_2p``
+   * - ``wdata_one``
+     - ``awl_ingress_wdata_tb``
+     - ``SLOTS = 1``, behavioural ``awl_ram_2p`` of two rows, whose second row is never used
+   * - ``wdata_one_macro``
+     - ``awl_ingress_wdata_tb``
+     - as ``wdata_one``, with the synthesis copy of ``awl_ram_2p``
+   * - ``wdata_two``
+     - ``awl_ingress_wdata_tb``
+     - ``SLOTS = 2``, behavioural ``awl_ram_2p``
+   * - ``wdata_two_macro``
+     - ``awl_ingress_wdata_tb``
+     - as ``wdata_two``, with the synthesis copy of ``awl_ram_2p``
 
-Coverage is not collected in the two macro configurations.
+The one-slot class is the smallest that the slice interface allows for ``WB_CREDITS`` and
+``ST_CREDITS``, and it is the only size at which the RAM has more rows than the class has slots.
+Coverage is not collected in the four macro configurations.
 
 .. list-table::
    :header-rows: 1
@@ -355,6 +370,20 @@ Coverage is not collected in the two macro configurations.
    * - fill beat 1
      - four read misses, each alone, whose fill command is accepted in the cycle of its beat 1,
        then a read of the filled way. Fails unless such a command was seen
+   * - fill pops
+     - a read miss in way 0 of one set of each bank behind 0 to 6 reads of that bank, with and
+       without a dirty victim, at AXI latencies of 0 to 7 cycles, each followed by a read of the
+       filled way. Fails unless some fill command was accepted in the cycle in which its bank
+       popped its last queued command, some in a cycle in which its bank popped with more left,
+       and some fill write had one command ahead of it when that command left. It also fails
+       unless some fill write was granted in the cycle after its accept and some in the cycle
+       after the last command ahead of it left, which a ready flag one cycle late never allows
+   * - fill pairs
+     - 64 pairs of read misses to one bank (two ways of one set at the small size, two sets of the
+       bank at full size), behind 0 to 2 reads of the bank. Every second pair is followed by four
+       full and partial writes to a third way of the bank, so that the bank head is often a write
+       while a fill is ready. Then both filled ways and the written way are read. Fails unless the
+       fill writes of two buffers of one bank became ready in consecutive cycles
    * - random
      - reads, writes, merges, read and write misses with and without a way, read errors, merged
        readers, write-through and write-around, forwards, misroute responses. Run once without
@@ -374,10 +403,29 @@ Coverage is not collected in the two macro configurations.
    * - reset
      - reset in random traffic, an error response presented in the first cycle after reset, then
        the basic test
+   * - reset with fills
+     - random traffic cut by a reset of one cycle, taken at the first edge at which a fill bank
+       write is still due, then a write miss into every way and a read of every way. It repeats,
+       up to 40 times, until three resets have come with a fill write due and three in the cycle
+       in which a fill write became ready, and fails unless both were seen. A fill write left over
+       from before the reset shows up as a close that no tracker owes or as wrong read data
+   * - full and partial turns (``wdata`` configurations)
+     - a partial write, two full-line writes and a partial write on every slot in turn, each
+       pushed into an empty queue with its beat 0 in the same cycle, then rounds of one write per
+       slot pushed while beats are held, so that every write after the first waits behind another,
+       then full-line writes whose beats follow some cycles after the push. Full-line writes carry
+       byte enables that are not all set, and every line must read back with all of them set.
+       Fails unless each of these was seen: a full-line write to a slot last used by a partial
+       one, the reverse, a full-line beat 0 into an empty queue, and a full-line write pushed
+       behind waiting writes. A class of one slot never has two writes waiting, so at one slot
+       the last of these checks is skipped and the skip is printed with its reason
    * - slot reads (``wdata`` configurations)
      - 20,000 cycles of random writes and slot reads, full-line and partial, with reads in cycles
        in which a beat lands in another slot. Each line is checked in the cycle after its read and
-       in every cycle until the next read
+       in every cycle until the next read. Fails unless some read, and some partial read, fell in
+       a cycle with a beat, and some write was pushed into a slot in the cycle after its read,
+       which rewrites the row while the port still shows its line. At one slot no beat can land
+       while the slot is read, so the first two checks are skipped and the skip is printed
 
 Results of ``dv/unit/data/run.sh`` with seed 1:
 
@@ -388,27 +436,51 @@ Results of ``dv/unit/data/run.sh`` with seed 1:
      - Tests
      - Response rate (target 0.45)
    * - ``full``
-     - 10 passed, 0 failed
+     - 15 passed, 0 failed
      - 0.500 lines per cycle
    * - ``small``
-     - 10 passed, 0 failed
+     - 15 passed, 0 failed
      - 0.500 lines per cycle
    * - ``small_macro``
-     - 10 passed, 0 failed
+     - 15 passed, 0 failed
      - 0.500 lines per cycle
    * - ``wdata``
-     - 1 passed, 0 failed
+     - 2 passed, 0 failed
      -
    * - ``wdata_macro``
-     - 1 passed, 0 failed
+     - 2 passed, 0 failed
+     -
+   * - ``wdata_one``
+     - 2 passed, 0 failed, 3 checks skipped
+     -
+   * - ``wdata_one_macro``
+     - 2 passed, 0 failed, 3 checks skipped
+     -
+   * - ``wdata_two``
+     - 2 passed, 0 failed
+     -
+   * - ``wdata_two_macro``
+     - 2 passed, 0 failed
      -
 
-Seeds 2 to 4 were not run with the buffers in RAM.
+The skipped checks at one slot are the full-line write behind waiting writes and the two reads in
+a cycle with a beat (section "Unit testbench" above). The six ``wdata`` rows are from
+``COVERAGE=0 JOBS=2 dv/run_tests.sh`` with those six configurations, after the one-slot and
+two-slot configurations were added. At one slot the random test made 3,366 reads, and 1,338
+writes went into the slot in the cycle after its read.
 
-With the buffers in RAM the top-level performance tests of ``make test`` (seed 1) measured 0.500
-lines per cycle on the response channel in ``perf_read_hits`` (target 0.45) and 0.485 lines per
-cycle on AXI R in ``perf_stream_miss`` (target 0.40). In ``perf_isolation`` partition B kept its
-solo hit rate (ratio 1.0003, target 0.95).
+With ``SEED=2`` the ``small`` configuration passed its 15 tests (0.500 lines per cycle) and
+``wdata`` its two. The four one-slot and two-slot configurations also passed with ``SEED=2`` and
+``SEED=3``, with the same three skips at one slot. Seed 4 in these four, seeds 3 and 4 in the
+five older configurations, and seed 2 in ``full``, ``small_macro`` and ``wdata_macro`` were not
+run.
+
+With the buffers in RAM, and before the reservation change of finding P3 of the design review,
+the top-level performance tests of ``make test`` (seed 1) measured 0.500 lines per cycle on the
+response channel in ``perf_read_hits`` (target 0.45) and 0.485 lines per cycle on AXI R in
+``perf_stream_miss`` (target 0.40). In ``perf_isolation`` partition B kept its solo hit rate
+(ratio 1.0003, target 0.95). The current figures, 0.500, 0.444 and 1.0000 from the last
+``make test``, are in the README (Measured results).
 
 The rate is counted in simulated cycles. We also checked by hand that the testbench fails when the
 fill write is let past the victim read, when the poison pattern is left out of the merge, and when
@@ -419,14 +491,60 @@ mismatch), and when W data is always taken from array 0 (W data mismatch). These
 on copies and are not kept. In the same way, a copy of the synthesis wrapper without its read hold fails
 the "fill hold" test and three others in ``small_macro``, and fails ``wdata_macro``.
 
-Open points
-===========
+Planted faults
+--------------
 
-- The fill command of a failed read that has a way gets its ``o_fill_closed`` pulse when it is
-  accepted, although the tracker closes only when its ``OP_FILL_ERR`` operation commits.
-  ``awl_mshr`` must ignore that pulse or use it consistently.
-- The slice interface document does not say what a merge does when it replaces every byte of a
-  word with a double-bit error. We write it with good check bits, as described above.
+The faults below are deliberate test bugs. Each was applied by hand to a copy of the RTL, never
+to the working tree or to a switch in the product, and ``dv/unit/data/run.sh`` was run on the copy
+with seed 1 and without coverage. They check the tests of the registered fill flags, the
+full-line byte enables, the slot release and the one-slot write-data buffer. A copy was first run
+with assertions on. Where an assertion gave the first error, or the fault needed the watchdog, it
+was also built with ``--no-assert`` to see what the model checks find alone. A catch is an
+assertion, a model check or the cycle limit of a wait in the testbench (``wait_quiet``, which
+fails with "no quiet point"). No copy failed to build and none ran into a wall-clock time-out. The
+copies are not kept.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault in the copy
+     - Configuration
+     - First error, assertions on
+     - Assertions off
+   * - ``awl_ingress_wdata`` stores every beat with the byte enables of the port, so a full-line
+       write keeps the enables that it carries
+     - ``wdata``
+     - full and partial turns, model check (slot line byte enables) on the first full-line
+       read, cycle 11. The slot read test also failed
+     - not run
+   * - ``awl_data_fill`` registers the ready and waiting flags from the current buffer state
+       instead of the next, so every fill write is ready one cycle late
+     - ``small``
+     - ECC, assertion ``p_ready_registered``
+     - fill pops, model check (no fill write granted in the cycle after its accept, nor after
+       the last command ahead left). The data stays right, and before these two checks were
+       added this copy passed all 15 tests
+   * - ``awl_data`` raises ``o_slot_release`` in the cycle of the slot read request, one cycle
+       before the line is taken
+     - ``small``
+     - fill rows, model check (release of a slot not read in the cycle before) at cycle 6,
+       then ``p_slot_not_owed_twice``
+     - not run
+   * - ``awl_data_fill`` counts the commands ahead of a fill without the pop of its accept
+       cycle, so the fill waits for one command too many
+     - ``small``
+     - fill pops, cycle limit (no quiet point after 4,000 cycles, one tracker left open) at
+       cycle 5,396. ``p_ready_registered`` fired much later
+     - fill pops, the same cycle limit
+   * - ``awl_ingress_wdata`` reads the last RAM row instead of the row of the slot whenever the
+       RAM has more rows than the class has slots (``read_index`` set to ``INDEX_W'(ROWS - 1)``
+       when ``SLOTS != ROWS``), so a one-slot class reads its unused second row. The fault only
+       matters at one slot
+     - ``wdata_one``, ``wdata_one_macro``
+     - full and partial turns, model check (slot line data, then slot line byte enables) on the
+       first read, cycle 8. The slot read test also failed in both configurations. No assertion
+       fired. ``wdata`` and ``wdata_two`` passed on the same copy
+     - not run
 
 Line buffers in RAM
 ===================
@@ -438,10 +556,11 @@ interface, section "RAM wrappers"). The wrapper gives read data in the cycle aft
 enable, holds it until the next read of the same wrapper, and returns the old contents on a read
 of the address written in the same cycle.
 
-The fill buffers (section "Fill buffers" above) and the write-data buffers (ingress unit note,
-section "Write data in RAM") are built this way, with the grant and load cycle of section "Bank
-timing" and the slot read port of section "Issue arbitration". The line store subsection below is
-still the plan, and the line store is held in flops as section "Line store" above describes.
+The fill buffers (section "Fill buffers" above), the line store (section "Line store" above and
+the subsection below) and the write-data buffers (ingress unit note, section "Write data in RAM")
+are built this way, with the grant and load cycle of section "Bank timing" and the slot read port
+of section "Issue arbitration". ``awl_data_store`` holds the line store in two ``awl_ram_2p``
+arrays.
 
 The slice ports, the poison, forwarding, write-back and reset rules, and the order of bank
 accesses do not change. Fill readers, bank writes, W and the response port keep their rates. Bank
@@ -475,16 +594,18 @@ Organisation
      - one write-data beat per cycle, into its beat's array
      - slot read, one line per cycle
    * - tracker payload (``awl_mshr_trk``)
-     - one ``TRACKERS`` x 114 array
-     - one tracker: line, set, way, way flag and four readers, row = tracker
-     - an allocation (whole row) or a merge (one reader slot, masked) per cycle
+     - two arrays of ``TRACKERS`` rows, ``u_fields`` (58 bits) and ``u_readers`` (56 bits)
+     - one tracker: line, set, way and way flag in ``u_fields``, four readers in ``u_readers``,
+       row = tracker
+     - an allocation (fields row and every reader slot) or a merge (one reader slot, masked) per
+       cycle
      - the fill command, one tracker per cycle
 
 On ``fakeregfile_32x46`` this is 12 macros per fill copy, 7 per line store array and 14 per
 write-data buffer, 66 macros in all. If the wrapper tiles onto ``fakeregfile_64x64`` instead it is
-8, 5 and 10, 46 in all. The choice is the wrapper's. The tracker payload at 64 trackers takes two
-``fakeregfile_64x64`` macros. The tracker unit note gives the reasons for the split between the
-payload RAM and the tracker flops.
+8, 5 and 10, 46 in all. The choice is the wrapper's. The tracker payload at 64 trackers takes one
+``fakeregfile_64x64`` macro per array, two in all. The tracker unit note gives the reasons for the
+split between the payload RAMs and the tracker flops.
 
 The present and poison bits of the line store, the error flags, readers and rows of the fill
 buffers, and the full-line flags of the write-data slots stay in flops. The line store and fill
@@ -577,21 +698,23 @@ No other array of the slice is above 4,096 bits. The largest ones, at full size:
    * - tracker set, way and way flag
      - 64 x 16 = 1,024
      - compared with the lookup set every cycle for the held ways
-   * - tracker reader lists
-     - 64 x 4 x 14 = 3,584
-     - below the limit. It is the one tracker field read by index only, so it could become a
-       64 x 56 two-port RAM if it grows
-   * - other tracker fields (state, count, partition, entry awaited, error)
-     - 64 x 17 = 1,088
+   * - other tracker fields (state, allocation flag, count, partition, entry awaited, error)
+     - 64 x 18 = 1,152
      - read by every tracker every cycle
    * - write-back entry lines (``awl_mshr_wb``)
      - 16 x 42 = 672
      - compared with the lookup line every cycle
    * - tag row write buffer, per tag bank (``awl_tagpipe_wbuf``)
-     - 2 x (672 + 9) = 1,362
+     - 1 x (672 + 9 + 1) = 682, one row with its address and valid bit
      - searched by row address on every lookup
-   * - tag pipeline window rows
-     - 3 x 672 = 2,016
+   * - tag pipeline P4 row
+     - 672
+     - written to its bank at commit
+   * - tag pipeline window, P4 to P6
+     - 907: the state bits of every way in P5 and P6 (2 x 16 x 11, P4 takes them from its row),
+       and in each of the three entries the changed tag and its way, the tier and parity flags of
+       every way, the ways whose tag it changed, the allocation, the tracker and write-back entry
+       taken, and the line of that entry
      - merged into every decision
    * - ingress header entries
      - 40 x 90 = 3,600, one entry per module
@@ -609,8 +732,9 @@ No other array of the slice is above 4,096 bits. The largest ones, at full size:
      - 2 x 289 = 578
      - small
 
-At 256 sets the tag rows are 720 bits wide, so a tag write buffer is 1,452 bits and the window is
-2,160. The tracker set field shrinks by three bits per tracker.
+At 256 sets the tag rows are 720 bits wide and the row address 6 bits, so a tag write buffer is
+727 bits, the P4 row 720 and the window 916. The tracker set field shrinks by three bits per
+tracker.
 
 Assertions and tests
 --------------------
@@ -620,18 +744,18 @@ fill copies (``p_reader_copy_not_written``, ``p_bank_copy_not_written``) and in 
 buffers (``p_read_not_written``), a load after every grant and a grant before every load
 (``p_load_follows_grant``, ``p_load_has_grant``), and one line store write per cycle counting
 copies in their write cycle (``p_one_store_write``). ``p_sram_spacing`` already keeps bank accesses
-two cycles apart. The line store ones (no read of an entry written in the same cycle, forwards and
-W never in one array in one cycle) come with the line store.
+two cycles apart. In ``awl_data_store``, ``p_read_not_written`` checks that no entry is read in the
+cycle it is written, and ``p_one_reader_per_array`` that forwards and W never read one array in
+one cycle.
 
 The data unit testbench models the slot port with data one cycle after the request. The rate
 test and the top-level performance tests measure whether the rates hold. The tests "fill hold"
 and "fill beat 1" of the unit testbench cover fill picks held by the response port and a fill
-command accepted in the cycle of its own beat 1, and the ``wdata`` configurations cover slot reads
-while beats land in other slots. These directed cases are still to be written:
+command accepted in the cycle of its own beat 1, and the ``wdata`` configurations of two and eight
+slots cover slot reads while beats land in other slots. The test "line store meetings" covers W reads with a forward
+fetch and a landing in one cycle, and a copy waiting in the cycle before a landing. These directed
+cases are still to be written:
 
-- W streaming back-to-back entries while a forward of one of them is fetched and a victim lands
-  in another;
-- a slot copy whose grant falls in the cycle before a landing, which must wait one cycle;
 - a partial write and a full write to one bank granted back to back from the gap cycles, under
   fills to the same bank;
 - reset in the cycle of a buffer read grant, with a read of the same port in the first cycle

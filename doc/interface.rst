@@ -13,8 +13,7 @@ in which an operation leaves the pipeline with its decision is its commit, and t
 is the slice order. Every read returns the data of the last write to its line that committed before
 it.
 
-This note gives everything seen at the ports and registers, then the interfaces between the units
-inside the slice. The register map is in the register map document (doc/registers.rst).
+The registers, their fields and the maintenance rules are specified in the document "Register map".
 
 Parameters
 ==========
@@ -495,9 +494,10 @@ Enforcement modes:
 - Off: a miss may allocate into any way. Mask and quota are ignored.
 - Way mask: victims are chosen only among the ways of the mask.
 - Way mask plus quota: as way mask, and a partition whose occupancy is at or over its maximum may
-  replace only its own lines. If it has no own line in the mask's ways of the set, it does not
-  allocate. If its own lines there are all held by open trackers, the request sleeps until a
-  tracker closes, as when every candidate is held, and then chooses again.
+  replace only its own lines, and an invalid way is not one of them. If it has no own line in the
+  mask's ways of the set, it does not allocate. If its own lines there are all held by open
+  trackers, the request sleeps until a tracker closes, as when every candidate is held, and then
+  chooses again.
 
 A miss that does not allocate (no-allocate policy, quota with no own line, or an empty mask) is
 still served. A read is answered from the fill buffer, a full-line write is written through to

@@ -515,6 +515,13 @@ Tests
        hits of the bank whose responses are held, released 40 to 47 cycles later. Every line is
        read back after each round, and at least 24 tracker closes must come within 2 cycles of
        the close before
+   * - ``quota_set_limit``
+     - small, full
+     - a quota partition held at its maximum sends read misses into a set of its own lines and
+       those of a partition over its maximum, into a set with no line of its own (full, then with
+       one way invalidated), and into a set whose only own line is held by its own first miss
+       with R held. The write-backs, the ARs, ``OCC`` and later hits and misses must follow the
+       quota rule (see Quota at the set limit)
 
 Victim cases
 ------------
@@ -597,6 +604,37 @@ shared by the cases, so its ``OCC`` is compared by difference.
      - above minimum
      - way mask 0
      - none, written through
+
+Quota at the set limit
+----------------------
+
+The interface specification (sections "Partitions" and "Victim choice") lets a partition in quota
+mode whose occupancy is at or over its maximum replace only its own lines. Without an own line
+among the candidate ways the miss does not allocate and is still served. When every own line of
+the set is held by an open tracker, the miss sleeps until a tracker closes and then
+chooses again. ``quota_set_limit`` puts partition A in quota mode with its maximum equal to its
+occupancy, waits for the flags to settle, and sends its misses one at a time into three sets:
+
+- Own lines. A holds the low half of the ways and B the high half, both with dirty lines. B is over
+  its maximum and A's lines are hit first, so that the tiers and RRIP alone would take a line of
+  B. Each of ``2 x WAYS`` read misses of A must write back exactly one line that A still held and
+  no line of B. A write hit then makes the new line dirty, so that its own eviction shows as well.
+  At the end the lines that A still holds hit, those it replaced miss, every line of B hits and
+  ``OCC`` of A stays at its maximum.
+- No own line. B fills the set and A holds its maximum in another set. Two lines are each read
+  twice by A, and each read must go to memory. A full-line write is written through and a partial
+  write around, each reaching memory once, and no line of B is written back. After one line of B
+  is invalidated, a read of A must still not allocate, because an invalid way is a candidate but
+  not a line of A.
+- Held own line. A holds one way and B the others. A's first miss replaces A's line with R held,
+  so that its tracker keeps the way. A second miss of A to the set must send no AR in the next 400
+  cycles. Once R is released, its AR must come after the last R beat of the first fill, it must be
+  answered after the first read, and it must then have replaced the first line, with every line
+  of B still present.
+
+Hits and misses are read by a no-allocate observer partition, whose misses show as ARs and leave
+the set unchanged. The checker takes every allocation against the tiers and the own-line rule as
+in the other tests.
 
 Hint queue edge
 ---------------
@@ -764,7 +802,7 @@ without allocation, 9 of them with an empty mask.
 
 A quota partition at its maximum whose own lines in the set are all held by open trackers sleeps
 until a tracker of the set closes. The model does not judge a miss without allocation in that
-case, and no test of this plan reaches it on purpose.
+case, and ``quota_set_limit`` reaches it on purpose (see Quota at the set limit).
 
 Injection polling
 -----------------
@@ -907,8 +945,11 @@ the fill buffers' bank write flags were registered a cycle ahead.
      - ``victim_quota``, the checker's tier check, ``victim_tiers_traffic``
    * - quota mode: a partition at or over its maximum replaces only its own lines, and does not
        allocate without one; an empty mask does not allocate; the miss is still served
-     - ``victim_quota``, ``part_no_allocation``, the checker's tier check (own lines under
-       traffic), ``victim_tiers_traffic``
+     - ``victim_quota``, ``part_no_allocation``, ``quota_set_limit``, the checker's tier check
+       (own lines under traffic), ``victim_tiers_traffic``
+   * - quota mode: a miss at the maximum whose own lines in the set are all held by trackers
+       sleeps until a tracker closes
+     - ``quota_set_limit``
    * - a read, full-line write or full-line stash miss goes without allocation only for an empty
        mask, a no-allocate partition (not a stash), a quota partition at its maximum with no own
        line in the set, or a stash at or over its maximum, and allocates otherwise, in every mode
@@ -1037,6 +1078,9 @@ than 16 bursts in flight):
   hint channel is held (``stash_quota_hints``);
 - a victim taken against the RRIP order from each tier, a requester at its maximum restricted to
   its own lines, and no allocation at the maximum and with an empty mask (``victim_quota``);
+- a quota requester at its maximum replacing its own lines over many misses, missing twice into a
+  set without an own line, and waiting on its only own line held by a tracker
+  (``quota_set_limit``);
 - a maintenance operation on a way held by an open tracker (``maint_held_way``);
 - at least 50 table commits under misses of the partition (``part_commit_atomic``);
 - a new hint and a hint equal to the head arriving one cycle before, in and one cycle after the
@@ -1201,6 +1245,14 @@ and 3,256 victims in the two seeds of ``victim_tiers_traffic`` and skipped 29 an
 ``corner_same_set_pairs``, ``corner_fill_interleave`` and ``victim_quota`` ran the same way and
 passed. ``random_traffic_full``, ``maint_bound``, the performance tests, the unit testbenches and
 the netlist test were not run after these changes.
+
+``quota_set_limit`` was then added and ran by ``dv/run_tests.sh`` without coverage, at the small
+and the full size, and passed at both. The tier check took 24 and 90 victims, 10 and 34 of them
+from a requester at its maximum, and skipped none. In the held case the second miss sent its AR 15
+cycles after the last R beat of the first fill at both sizes. In a copy of the test that put A in
+way-mask mode instead of quota mode, each of the three cases failed on its own checks: lines of B
+written back, A's repeated reads served from the cache, and the second miss sending its AR while
+the way was held. No other test was run after this one was added.
 
 The checker then took the write's credit rule in full (due only once the write's slot is
 released as well as its completion taken), the model judged every miss without allocation in
