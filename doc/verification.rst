@@ -1256,29 +1256,35 @@ the way was held. No other test was run after this one was added.
 
 The checker then took the write's credit rule in full (due only once the write's slot is
 released as well as its completion taken), the model judged every miss without allocation in
-every mode, ``in_priority`` gained its last part, and ``part_no_allocation`` was added. These ran
-by ``dv/run_tests.sh`` without coverage, at the default ``TB_CXX_OPT``. Before the checker
-change, and on the RTL before the change to how ``awl_ingress`` counts freed entries,
-``victim_tiers_traffic`` (two seeds),
-``trk_commit_load`` (small and full), ``data_slot_enables`` and ``data_fill_order`` passed, and
-``in_priority`` failed, because the failed fills of its last part were released too early to meet
-an urgent read. With the release moved and the new checks, on the RTL with those changes, 34 lines
-passed and none failed: at
-small size ``in_priority``, both seeds of ``victim_tiers_traffic``, ``trk_commit_load``,
-``data_slot_enables``, ``data_fill_order``, ``victim_quota``, both seeds of
-``part_mode_changes``, ``stash_quota_hints``, ``corner_mask_shrink``,
-``review_part_full_wb_full``, ``stash_modes``, ``credit_return``, ``credits_classes``,
-``corner_credit_cycling``, ``axi_errors``, the four seeds of ``random_traffic``, both seeds of
-``reset_mid_traffic``, ``part_commit_atomic``, ``hint_queue_edge``, ``stash_hit_hints`` and
-``maint_held_way``, and at full size ``trk_commit_load``, ``victim_quota``,
-``corner_set_all_held``, ``perf_isolation``, ``reset_mid_traffic`` and both seeds of
-``random_traffic_full`` (182 and 169 s). In ``in_priority`` 11 of the 32 failed fills of the last
-part arrived while three or more reads were urgent, and none waited for a pick of another class.
-``part_no_allocation`` and ``victim_quota`` then ran at small size in a build with the new test
-and passed, and every case of ``part_no_allocation`` allocated exactly where the specification
-has it allocate.
-The slot releases that came after the write's completion, which the older rule did not wait for,
-numbered 503 of 612 in ``data_fill_order``, 1,498 of 1,516 in ``corner_credit_cycling`` and
-16,822 and 17,160 in the two seeds of ``random_traffic_full``. The other lines of the test list,
-the unit testbenches, coverage and the netlist test were not run after these changes, and the new
-checks were not tried against a planted fault.
+every mode, ``in_priority`` gained its last part, and ``part_no_allocation`` was added. These runs
+were made by ``dv/run_tests.sh`` without coverage, at the default ``TB_CXX_OPT``:
+
+- Before the checker change, on the RTL before the change to how ``awl_ingress`` counts freed
+  entries, ``victim_tiers_traffic`` (two seeds), ``trk_commit_load`` (small and full),
+  ``data_slot_enables`` and ``data_fill_order`` passed. ``in_priority`` failed, because the
+  failed fills of its last part were released too early to meet an urgent read.
+- With the release moved and the new checks, on the RTL with that change, 34 lines passed and
+  none failed. At small size these were ``in_priority``, both seeds of ``victim_tiers_traffic``,
+  ``trk_commit_load``, ``data_slot_enables``, ``data_fill_order``, ``victim_quota``, both seeds
+  of ``part_mode_changes``, ``stash_quota_hints``, ``corner_mask_shrink``,
+  ``review_part_full_wb_full``, ``stash_modes``, ``credit_return``, ``credits_classes``,
+  ``corner_credit_cycling``, ``axi_errors``, the four seeds of ``random_traffic``, both seeds of
+  ``reset_mid_traffic``, ``part_commit_atomic``, ``hint_queue_edge``, ``stash_hit_hints`` and
+  ``maint_held_way``. At full size they were ``trk_commit_load``, ``victim_quota``,
+  ``corner_set_all_held``, ``perf_isolation``, ``reset_mid_traffic`` and both seeds of
+  ``random_traffic_full`` (182 and 169 s).
+- ``part_no_allocation`` and ``victim_quota`` then passed at small size, and every case of
+  ``part_no_allocation`` allocated exactly where the specification has it allocate.
+- After ``quota_set_limit`` was merged in, ``quota_set_limit`` and ``victim_quota`` (small and
+  full), ``part_no_allocation`` and ``corner_set_all_held`` (full) passed. ``quota_set_limit``
+  had 9 misses without allocation judged at each size, all of a quota requester at its maximum
+  without an own line, and none skipped, so its held case allocated after its sleep and was never
+  left to the model's exception.
+
+In ``in_priority`` 11 of the 32 failed fills of the last part arrived while three or more reads
+were urgent, and none waited for a pick of another class. The slot releases that came after the
+write's completion, which the older rule did not wait for, numbered 503 of 612 in
+``data_fill_order``, 1,498 of 1,516 in ``corner_credit_cycling`` and 16,822 and 17,160 in the two
+seeds of ``random_traffic_full``. The other lines of the test list, the unit testbenches, coverage
+and the netlist test were not run after these changes, and the new checks were not tried against a
+planted fault.
