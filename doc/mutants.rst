@@ -293,6 +293,14 @@ names the tests that failed, with their run times.
    * - ``not run``
      - drawn and never run
 
+A waived row that survives gets the SHA-1 of its original file in its note (``[survived on file
+...]``). With ``--reuse-waivers``, which CI uses, a waived row that is ``survived`` in the table
+and whose file still has that digest is not built or run. Its run cannot fail ``make mutants``,
+because a waived survivor passes and a kill only drops the need for the waiver. Any change to the
+file runs it again. ``M27`` and ``M33`` carry the digests of the files on which they survived in
+the last full ``make mutants`` (``rtl/awl_ingress_pkg.sv`` and ``rtl/awl_ingress_accept.sv``,
+both unchanged since). A run without the two options builds and runs every live row.
+
 ``M27`` was waived when ``lowest`` and ``index_of`` moved from the two ingress modules into one
 class of ``awl_ingress_pkg``. Its fault adds a pass to the loop of ``index_of`` that reads bit
 ``ENTRIES``, one past the end of the vector. The language reads that bit as X, and an ``if`` on
@@ -365,10 +373,11 @@ reported the two as not equivalent.
 
 The status ``equivalent`` is given only by a passing proof. Its note then records the SHA-1 of
 the original file that was compared (``[proved on file ...]``). With ``--reuse-proofs``, which CI
-uses, a row that is ``equivalent`` in the table, whose test still passes and whose file still has
-that digest keeps its status without a new proof, because the proof covers exactly that file. Any
-change to the file brings the proof back. A proof that fails leaves the row ``survived``, and one
-that cannot run leaves it ``error``.
+uses, a row that is ``equivalent`` in the table and whose file still has that digest keeps its
+status without a build, a test or a new proof. The proof shows that no input sequence tells the
+mutated module from the original, so a test run of the same file cannot kill the row and adds
+nothing. Any change to the file brings back the test and then the proof. A proof that fails leaves
+the row ``survived``, and one that cannot run leaves it ``error``.
 
 Table
 =====

@@ -18,6 +18,7 @@ ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants.tsv"
 KNOWN = ROOT / "dv" / "tests" / "known_issues.txt"
 PROOF_RE = re.compile(r"\s*\[proved on file ([0-9a-f]{12})\]")
+SURVIVED_RE = re.compile(r"\s*\[survived on file ([0-9a-f]{12})\]")
 WORK = ROOT / "build" / "mutants"
 COLUMNS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "seed",
            "status", "note"]
@@ -490,6 +491,28 @@ def run(args):
                 and (not args.rows or row["id"] in args.rows)]
     if not selected:
         sys.exit("no mutants to run")
+
+    # A row whose status the table already settles for the unchanged file is not built or run.
+    # An equivalent row keeps its proof, which covers every test of the row, and a waived row
+    # keeps its survival, which fails no run. Either runs again once its file changes.
+    def recorded(row):
+        path = ROOT / row["file"]
+        lines = path.read_text().splitlines()
+        number = int(row["line"])
+        if number > len(lines) or lines[number - 1].strip() != row["old"]:
+            return None
+        digest = hashlib.sha1(path.read_bytes()).hexdigest()[:12]
+        proof = PROOF_RE.search(row["note"])
+        survival = SURVIVED_RE.search(row["note"])
+        if args.reuse_proofs and row["status"] == "equivalent" \
+                and row["note"].startswith(EQUIVALENT) and proof and proof.group(1) == digest:
+            return "proof on file %s reused" % digest
+        if args.reuse_waivers and row["status"] == "survived" \
+                and row["note"].startswith(WAIVED) and survival and survival.group(1) == digest:
+            return "survival on file %s reused" % digest
+        return None
+
+    reused = {row["id"]: recorded(row) for row in selected}
     waivers = [row for row in rows if row["note"].startswith(WAIVED)]
     if len(waivers) > 2:
         sys.exit("more than two waivers")
@@ -525,7 +548,8 @@ def run(args):
         return test, tree, with_token(tree, test)[0]
 
     with ThreadPoolExecutor(max_workers=tokens.jobs) as pool:
-        tests = [] if args.skip_baseline else sorted({row["test"] for row in selected})
+        tests = [] if args.skip_baseline else sorted({row["test"] for row in selected
+                                                      if not reused[row["id"]]})
         for test, tree, result in pool.map(baseline, tests):
             if result != "pass":
                 sys.exit("baseline %s: %s (see %s)" % (test, result, tree / "mutant.log"))
@@ -536,6 +560,13 @@ def run(args):
     def one(row):
         status_note = ""
         took = cpu = 0
+        if reused[row["id"]]:
+            with lock:
+                row_cpu[row["id"]] = 0
+                print("%s %s %s:%s %s (not run, %s)" % (row["id"], row["status"], row["file"],
+                                                       row["line"], row["operator"],
+                                                       reused[row["id"]]), flush=True)
+            return
         tree = WORK / row["id"]
         copy_tree(tree)
         path = tree / row["file"]
@@ -560,20 +591,19 @@ def run(args):
                     (tree / "mutant.log").read_text(errors="replace").splitlines()
                     if line.startswith(("FAIL ", "KNOWN ")))
             if status == "survived" and row["note"].startswith(EQUIVALENT):
-                # A proof holds while the file it compared is unchanged, so --reuse-proofs takes
-                # the digest recorded with the last passing proof instead of proving again.
+                # The digest of the compared file goes with a passing proof, for --reuse-proofs.
                 digest = hashlib.sha1(gold.read_bytes()).hexdigest()[:12]
-                recorded = PROOF_RE.search(row["note"])
-                if args.reuse_proofs and row["status"] == "equivalent" and recorded \
-                        and recorded.group(1) == digest:
-                    proof = "pass"
-                else:
-                    proof, proof_cpu = prove_equivalent(tree, row, gold, args.timeout)
-                    cpu += proof_cpu
+                proof, proof_cpu = prove_equivalent(tree, row, gold, args.timeout)
+                cpu += proof_cpu
                 status = {"pass": "equivalent", "fail": "survived"}.get(proof, proof)
                 if status == "equivalent":
                     row["note"] = PROOF_RE.sub("", row["note"]).rstrip() + \
                         " [proved on file %s]" % digest
+            if row["note"].startswith(WAIVED):
+                digest = hashlib.sha1(gold.read_bytes()).hexdigest()[:12]
+                row["note"] = SURVIVED_RE.sub("", row["note"]).rstrip()
+                if status == "survived":
+                    row["note"] += " [survived on file %s]" % digest
         with lock:
             row["status"] = status
             row_cpu[row["id"]] = cpu
@@ -594,6 +624,9 @@ def run(args):
             test_configs.setdefault(fields[0], set()).add(fields[2])
 
     def ordered(row):
+        if reused[row["id"]]:
+            one(row)
+            return
         for name in row["test"].split()[1:]:
             for config in sorted(test_configs.get(name, ())):
                 lock = ROOT / "build" / "tb" / (config + ".lock")
@@ -614,9 +647,11 @@ def run(args):
     failing = [row for row in selected if row["status"] in ("timed out", "error")
                or (row["status"] == "survived" and not row["note"].startswith(WAIVED))]
     waived = sum(row["status"] == "survived" and row["note"].startswith(WAIVED) for row in selected)
-    print("mutants: %d run, %s, %d waived, %d failing, %.1f CPU minutes, %.1f minutes elapsed" % (
-        len(selected), ", ".join("%d %s" % (n, s) for s, n in sorted(counts.items())), waived,
-        len(failing), sum(row_cpu.values()) / 60, (time.time() - started) / 60))
+    print("mutants: %d rows, %d of them not run (status kept), %s, %d waived, %d failing, "
+          "%.1f CPU minutes, %.1f minutes elapsed" % (
+              len(selected), sum(bool(reason) for reason in reused.values()),
+              ", ".join("%d %s" % (n, s) for s, n in sorted(counts.items())), waived,
+              len(failing), sum(row_cpu.values()) / 60, (time.time() - started) / 60))
     return 1 if failing else 0
 
 
@@ -638,7 +673,11 @@ def main():
     run_parser.add_argument("--skip-baseline", action="store_true",
                             help="only after a passing make test")
     run_parser.add_argument("--reuse-proofs", action="store_true",
-                            help="keep a recorded equivalence proof whose file is unchanged")
+                            help="keep a recorded equivalence proof whose file is unchanged, "
+                            "without running the row")
+    run_parser.add_argument("--reuse-waivers", action="store_true",
+                            help="keep the recorded survival of a waived row whose file is "
+                            "unchanged, without running the row")
     args = parser.parse_args()
     args.table = args.table.resolve()
     return {"count": count, "draw": draw, "run": run}[args.command](args)
