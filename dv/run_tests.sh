@@ -267,12 +267,25 @@ fi
 # SUMMARY
 # A failing test is reported as KNOWN and does not count when its name, or for a unit testbench
 # the unit (unit/tagpipe), is listed as a known issue.
+# A job that left no result file, because it or the build it needs was stopped, fails.
 passed=0
 failed=0
 for kind in top unit; do
-  for ((i = 0; ; i++)); do
+  if [[ $kind == top ]]; then
+    entries=("${top_runs[@]}")
+  else
+    entries=("${unit_runs[@]}")
+  fi
+  for ((i = 0; i < ${#entries[@]}; i++)); do
     result=$build/results/$kind.$i
-    [[ -f $result ]] || break
+    if [[ ! -s $result ]]; then
+      read -r name seed config <<<"${entries[$i]}"
+      if [[ $kind == top ]]; then
+        echo "FAIL $name seed $seed $config (no result, see $build/jobs.log)" >"$result"
+      else
+        echo "FAIL unit/$name/$seed (no result, see $build/jobs.log)" >"$result"
+      fi
+    fi
     while read -r verdict name detail; do
       unit_name=$(cut -d/ -f1-2 <<<"$name")
       if [[ $verdict == PASS ]]; then

@@ -432,6 +432,8 @@ def top_result(tree, log, code):
         return "no build"
     if any("(time-out after" in rest for rest in failed):
         return "timed out"
+    if any("(no result" in rest for rest in failed):
+        return "error"
     if failed:
         return "fail"
     return "pass" if verdicts and code == 0 else "error"
