@@ -587,8 +587,15 @@ def run(args):
             result, cpu = with_token(tree, row["test"])
             took = time.time() - (tree / "started").stat().st_mtime
             status = {"pass": "survived", "fail": "killed"}.get(result, result)
+            # A top-level build names the generated files that it compiled afresh at -O0.
+            for log in sorted((tree / "build" / "tb").glob("*/build.log")):
+                fresh = re.search(r"^build_top: (\d+) of (\d+) files differ",
+                                  log.read_text(errors="replace"), re.MULTILINE)
+                if fresh:
+                    status_note += ", %s: %s of %s files compiled at -O0" % (
+                        log.parent.name, fresh.group(1), fresh.group(2))
             if status == "killed" and row["test"].startswith(TOP_TESTS):
-                status_note = " by " + ", ".join(
+                status_note += ", by " + ", ".join(
                     " ".join(line.split()[1:7]) for line in
                     (tree / "mutant.log").read_text(errors="replace").splitlines()
                     if line.startswith(("FAIL ", "KNOWN ")))
