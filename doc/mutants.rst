@@ -269,7 +269,9 @@ reports no build, or a failing unit configuration whose build left no executable
 row ``no build``, and one that reports the script's own time-out makes it ``timed out``. Any other ``FAIL`` line, or a ``KNOWN``
 line, is a kill, because the baseline run of the same tests passed. A test stopped by the
 testbench watchdog has failed, and that is a kill. The line printed for a killed top-level row
-names the tests that failed, with their run times.
+names the tests that failed, with their run times. A job of ``dv/run_tests.sh`` that leaves no
+result, because it or its build was stopped, is reported as ``(no result``, which makes the row
+``error``.
 
 .. list-table::
    :header-rows: 1
@@ -315,41 +317,26 @@ A build error is never a kill, and neither is a time-out. ``run`` exits non-zero
 proved equivalent with eqy. At most two rows may be waived, each with a note that starts with
 ``waived:`` and gives the reason.
 
-The script prints the wall time of each row from the moment it gets its token, and its CPU time,
-which is that of every process the row waited for, including an equivalence proof. The CPU times
-below are from one run of ``.ci/run`` with ``JOBS=8`` on a clean clone, on a shared 8-core
-machine at a load average of 30 to 39 from other work, beside ``make test`` in the same make. In
-that run the top-level rows did not yet wait for the builds of ``make test``, so the five rows
-that started while its small build was compiling compiled in full, and the rows that started
-after it found the unchanged files in the cache. The 29 rows that finished kept the status recorded in the table, and ``M32`` had not finished
-when the run was stopped.
+The script prints the wall time of each row from the moment it gets its token, its CPU time,
+which is that of every process the row waited for, including an equivalence proof, and for each
+top-level configuration that the row built the number of generated files compiled at ``-O0``.
 
-.. list-table::
-   :header-rows: 1
+In the last full ``make mutants`` (``JOBS=4``, on the clone of a ``.ci/run``), the largest rows
+were ``M23`` (1,239 CPU seconds, both top-level configurations), ``M33`` (1,128, both
+configurations and seven runs), ``M21`` (830), ``M22`` (790) and ``M05`` (308, the whole tag
+pipeline testbench with its proof reused). ``M05``, ``M08``, ``M23`` and the two waived rows
+spent that time on builds and runs that their recorded proofs and waivers already settle, and with
+``--reuse-proofs`` and ``--reuse-waivers`` they are now not built while their files are
+unchanged.
 
-   * - Rows
-     - CPU time per row
-   * - ``awl_cfg`` (``small``)
-     - 7 to 39 s
-   * - ``awl_data`` (``small``)
-     - 10 to 101 s
-   * - ``awl_mshr`` (``formal``)
-     - 6 to 46 s
-   * - ``awl_tagpipe`` (``formal_size``, ``wide``)
-     - 35 to 119 s
-   * - ``M05`` (whole tag pipeline testbench, proof reused)
-     - 1,045 s
-   * - ``M08`` (whole tracker testbench, proof reused)
-     - 144 s
-   * - top-level rows compiled in full (``M21``, ``M22``, ``M25``, ``M27``, and ``M23`` with
-       both configurations)
-     - 515 to 1,809 s
-   * - top-level rows with the builds in the cache (``M24``, ``M30``, ``M28`` with four runs,
-       ``M33`` with both configurations and seven runs)
-     - 48 to 254 s
-
-Before the cache, a row compiled its top-level build without coverage and without optimization,
-and such a build of the small configuration took 290 CPU seconds.
+``M21`` and ``M22`` were run again with ``--rows`` and ``--jobs 2`` after a build of the small
+configuration in the same tree, on the shared 8-core machine at a load average of about 22. Alone,
+``M21`` compiled 2 of the 83 generated files at ``-O0`` and took 58 CPU seconds, and the compiler
+cache served every other compile by a direct hit. Run together, ``M21`` took 49 CPU seconds and
+``M22``, which compiled 4 files at ``-O0``, took 89. Most of that is Verilator itself, and the test
+fails within 2 seconds. The 830 and 790 seconds of the earlier run were not reproduced, and its
+logs were not kept, so their cause is not known. The count of ``-O0`` files in the row line now
+shows whether a row missed the cache.
 
 Equivalent mutants
 ==================
