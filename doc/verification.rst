@@ -98,8 +98,15 @@ makefile that the script writes in ``build/tb/jobs.mk``, so one make jobserver s
 among the simulations and the C++ compiles. The two top-level builds start first, and the runs
 of the full configuration are taken before those of the small one when both can start. It prints one line per test and ends with
 ``N passed, N failed``. A run without its PASSED line, a crash, a time-out or a failed build counts
-as a failure. A test named in ``dv/tests/known_issues.txt`` is still run and is reported on a line
-of its own without being counted as failed.
+as a failure.
+
+A known failure is listed in ``dv/tests/known_issues.txt`` with its reason. A line names one run
+by the test, seed and configuration of its line in the test list (``victim_tiers_traffic 1
+small``), or one unit testbench configuration (``unit/tagpipe/small``), so that it never hides
+another seed or configuration of the same test. A listed run is still run. When it fails it is
+reported as ``KNOWN`` and counted on a line of its own before the summary, and when it passes it
+counts as passed, with a ``NOTE`` that its line can go. A line in neither form stops the script
+with a failure.
 
 Run time
 ========

@@ -4,16 +4,18 @@
 # selects the list lines of that top-level test, or with a "unit/" prefix a unit testbench
 # (unit/tagpipe) or one of its configurations (unit/tagpipe/small). Jobs run in parallel, JOBS at
 # a time, or on the jobserver of a calling make when JOBS is not set, or else one per processor.
-# Prints one line per test and a final "N passed, N failed" line.
+# LIST and KNOWN_ISSUES name another test list and known-issue file.
+# Prints one line per test, a count of listed known failures, and a final "N passed, N failed"
+# line.
 set -uo pipefail
 
-# Coverage is collected unless COVERAGE=0 (the mutant runs do not need it).
+# Coverage is collected unless COVERAGE=0.
 coverage=--coverage-line
 [[ ${COVERAGE:-1} == 0 ]] && coverage=
 cd "$(dirname "$0")/.."
 
 list=${LIST:-dv/tests/list.txt}
-known_file=dv/tests/known_issues.txt
+known_file=${KNOWN_ISSUES:-dv/tests/known_issues.txt}
 build=${BUILD:-build/tb}
 run_limit=${RUN_LIMIT:-3600} # seconds per test run, a backstop behind the cycle watchdog
 jobs_max=${JOBS:-$(nproc)}
@@ -60,12 +62,34 @@ for script in dv/unit/*/run.sh; do
   done
 done
 
-# KNOWN ISSUES: a test name, then its reason
+# KNOWN ISSUES
+# A line names one run and gives its reason after a colon: a top-level run by the test, seed and
+# configuration of its line in the test list, or a unit testbench configuration as unit/<tb>/<config>.
+# A line in neither form stops the script, because it would hide nothing or too much.
 declare -A known=()
+declare -A known_seen=()
 if [[ -f $known_file ]]; then
-  while read -r name _; do
-    [[ -z $name || $name == \#* ]] && continue
-    known[$name]=1
+  number=0
+  while IFS= read -r line; do
+    number=$((number + 1))
+    [[ -z ${line//[[:space:]]/} || $line == \#* ]] && continue
+    key=${line%%:*}
+    read -r name seed config extra <<<"$key"
+    if [[ $line != *:* || -z ${line#*:} ]]; then
+      key=
+    elif [[ $name =~ ^unit/[a-z0-9_]+/[a-z0-9_]+$ && -z ${seed:-} ]]; then
+      key=$name
+    elif [[ $name != unit/* && ${seed:-} =~ ^[0-9]+$ && -n ${config:-} && -z ${extra:-} ]]; then
+      key="$name $seed $config"
+    else
+      key=
+    fi
+    if [[ -z $key ]]; then
+      echo "$known_file:$number: not \"test seed config: reason\" or \"unit/<tb>/<config>: reason\""
+      echo "0 passed, 1 failed"
+      exit 1
+    fi
+    known[$key]=1
   done <"$known_file"
 fi
 
@@ -265,11 +289,13 @@ else
 fi
 
 # SUMMARY
-# A failing test is reported as KNOWN and does not count when its name, or for a unit testbench
-# the unit (unit/tagpipe), is listed as a known issue.
+# A failing run whose test, seed and configuration, or for a unit testbench whose configuration
+# (unit/tagpipe/small), is listed as a known issue is reported as KNOWN and counted apart. A
+# listed run that passes counts as passed, and its known-issue line is reported as one that can go.
 # A job that left no result file, because it or the build it needs was stopped, fails.
 passed=0
 failed=0
+known_failed=0
 for kind in top unit; do
   if [[ $kind == top ]]; then
     entries=("${top_runs[@]}")
@@ -278,32 +304,50 @@ for kind in top unit; do
   fi
   for ((i = 0; i < ${#entries[@]}; i++)); do
     result=$build/results/$kind.$i
+    read -r name seed config <<<"${entries[$i]}"
+    if [[ $kind == top ]]; then
+      key="$name $seed $config"
+    else
+      key="unit/$name/$seed"
+    fi
     if [[ ! -s $result ]]; then
-      read -r name seed config <<<"${entries[$i]}"
       if [[ $kind == top ]]; then
         echo "FAIL $name seed $seed $config (no result, see $build/jobs.log)" >"$result"
       else
         echo "FAIL unit/$name/$seed (no result, see $build/jobs.log)" >"$result"
       fi
     fi
-    while read -r verdict name detail; do
-      unit_name=$(cut -d/ -f1-2 <<<"$name")
+    listed=${known[$key]:-}
+    [[ -n $listed ]] && known_seen[$key]=1
+    entry_failed=0
+    while read -r verdict test detail; do
       if [[ $verdict == PASS ]]; then
         passed=$((passed + 1))
-        echo "PASS  $name $detail"
-      elif [[ -n ${known[$name]:-} || ($name == unit/* && -n ${known[$unit_name]:-}) ]]; then
-        echo "KNOWN $name $detail (listed in $known_file)"
+        echo "PASS  $test $detail"
+      elif [[ -n $listed ]]; then
+        entry_failed=1
+        known_failed=$((known_failed + 1))
+        echo "KNOWN $test $detail (listed in $known_file)"
       else
         failed=$((failed + 1))
-        echo "FAIL  $name $detail"
+        echo "FAIL  $test $detail"
       fi
     done <"$result"
+    if [[ -n $listed && $entry_failed -eq 0 ]]; then
+      echo "NOTE  $key passed, so its line in $known_file can go"
+    fi
   done
 done
+if ((select_all)); then
+  for key in "${!known[@]}"; do
+    [[ -z ${known_seen[$key]:-} ]] && echo "NOTE  $key of $known_file names no run of $list"
+  done
+fi
 if [[ -f $build/times.txt ]]; then
   awk -v elapsed=$SECONDS '{ cpu += $3 } END {
     printf "jobs: %d, %.1f CPU minutes, %.1f minutes elapsed (per job in %s)\n", NR, cpu / 60,
       elapsed / 60, FILENAME }' "$build/times.txt"
 fi
+echo "$known_failed known failures (listed in $known_file)"
 echo "$passed passed, $failed failed"
 [[ $failed -eq 0 && $passed -gt 0 ]]

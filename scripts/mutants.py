@@ -522,14 +522,17 @@ def run(args):
     # The unchanged tree must pass every test first, or a kill means nothing. After a passing
     # make test, which runs every test a row names, the baseline runs can be skipped, as long as
     # no named test is a listed known issue.
+    # A known-issue line names a top-level run by test, seed and configuration, or a unit
+    # configuration (unit/tagpipe/small), which a row may name whole (unit/tagpipe).
     if args.skip_baseline:
-        known = {line.split()[0] for line in KNOWN.read_text().splitlines()
-                 if line.strip() and not line.startswith("#")}
+        known = [line.split(":", 1)[0].split() for line in KNOWN.read_text().splitlines()
+                 if line.strip() and not line.startswith("#")]
         for row in selected:
-            listed = known.intersection(row["test"].split()[1:])
+            listed = [" ".join(key) for key in known for test in row["test"].split()[1:]
+                      if key and (key[0] == test or key[0].startswith(test + "/"))]
             if listed:
-                sys.exit("%s names known issues %s: run its baseline" % (row["id"],
-                                                                         " ".join(listed)))
+                sys.exit("%s names known issues (%s): run its baseline" % (row["id"],
+                                                                          ", ".join(listed)))
 
     # One make jobserver serves every row: that of a calling make when JOBS and --jobs are not
     # given, else one of our own. A row holds one token while it runs, and the builds and runs
