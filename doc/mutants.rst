@@ -295,14 +295,6 @@ result, because it or its build was stopped, is reported as ``(no result``, whic
    * - ``not run``
      - drawn and never run
 
-A waived row that survives gets the SHA-1 of its original file in its note (``[survived on file
-...]``). With ``--reuse-waivers``, which CI uses, a waived row that is ``survived`` in the table
-and whose file still has that digest is not built or run. Its run cannot fail ``make mutants``,
-because a waived survivor passes and a kill only drops the need for the waiver. Any change to the
-file runs it again. ``M27`` and ``M33`` carry the digests of the files on which they survived in
-the last full ``make mutants`` (``rtl/awl_ingress_pkg.sv`` and ``rtl/awl_ingress_accept.sv``,
-both unchanged since). A run without the two options builds and runs every live row.
-
 ``M27`` was waived when ``lowest`` and ``index_of`` moved from the two ingress modules into one
 class of ``awl_ingress_pkg``. Its fault adds a pass to the loop of ``index_of`` that reads bit
 ``ENTRIES``, one past the end of the vector. The language reads that bit as X, and an ``if`` on
@@ -313,7 +305,9 @@ the same index with and without the fault), while in the module copy it had befo
 eqy set-up compares a module, not a package. It is the second waiver, with ``M33``.
 
 A build error is never a kill, and neither is a time-out. ``run`` exits non-zero if any row is
-``timed out``, ``error``, or ``survived`` without a waiver. A survivor gets a new test, or is
+``timed out``, ``error``, or ``survived`` without a waiver, and also if a live row turns
+``line gone`` or ``no build`` in the run, because the table then holds fewer than 30 live rows
+until that row is re-pointed or replaced. A survivor gets a new test, or is
 proved equivalent with eqy. At most two rows may be waived, each with a note that starts with
 ``waived:`` and gives the reason.
 
@@ -358,14 +352,44 @@ then holds from reset. As a check of that set-up, we ran the set-up of ``M05`` (
 were mapped) on a copy in which the reset value of ``p4_valid_r`` was flipped instead, and eqy
 reported the two as not equivalent.
 
-The status ``equivalent`` is given only by a passing proof. Its note then records the SHA-1 of
-the original file that was compared (``[proved on file ...]``). With ``--reuse-proofs``, which CI
-uses, a row that is ``equivalent`` in the table and whose file still has that digest keeps its
-status without a build, a test or a new proof. The proof shows that no input sequence tells the
-mutated module from the original, so a test run of the same file cannot kill the row and adds
-nothing. Any change to the file brings back the test and then the proof. A proof that fails leaves
-the row ``survived``, and one that cannot run leaves it ``error``.
+The status ``equivalent`` is given only by a passing proof. A proof that fails leaves the row
+``survived``, and one that cannot run leaves it ``error``.
 
+Reused results
+==============
+
+CI keeps the recorded status of two kinds of row without a build, a test or a proof:
+
+- with ``--reuse-proofs``, an ``equivalent`` row whose note carries the digest of the sources of
+  its last passing proof (``[proved on sources ...]``),
+- with ``--reuse-waivers``, a waived row that is ``survived`` and whose note carries the digest of
+  the sources on which it last survived (``[survived on sources ...]``),
+
+as long as the same digest comes out of the tree at the start of the run. The digest is SHA-1,
+cut to 16 hex digits, over the row's line, old and new text and eqy set-up, and over the contents
+of its original file, every package of ``rtl/awl.f`` and the file of every module that the
+original file instantiates. These are all that the proof elaborates. It is taken from file
+contents only, never from dates. A change to any of these files, or a note with no digest, runs
+the row again with its test and, for an equivalent row, its proof, and the run records the new
+digest. A run without the two options builds and runs every live row.
+
+A reused row is printed with its kept status, the word ``reused``, the digest and the reason from
+its note, for example::
+
+   M27 survived rtl/awl_ingress_pkg.sv:32 < to <= (reused, sources 0123456789abcdef unchanged
+   since it survived; waived: the extra pass reads bit ENTRIES, ...)
+
+and the summary line of ``run`` gives the number of reused rows.
+
+We reuse only these two kinds, because while the digest matches no run of them can fail
+``make mutants`` by a result. Such a row can be killed, which passes and only makes its proof or
+waiver unneeded, or it can survive, which is waived or proved again on the same sources. What
+reuse gives up is a run that cannot build or finish. The tests, the testbench and the modules
+that the file does not instantiate are outside the digest, so a change there that stops the
+mutant from building or running is found only by a run without the options. The proof of
+``M05`` holds at the formal size, so its reuse also skips the tag pipeline tests at the other
+sizes, which could only kill it. Killed rows are never reused, because a kill depends on the tests
+and on the whole design.
 Table
 =====
 

@@ -17,8 +17,9 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants.tsv"
 KNOWN = ROOT / "dv" / "tests" / "known_issues.txt"
-PROOF_RE = re.compile(r"\s*\[proved on file ([0-9a-f]{12})\]")
-SURVIVED_RE = re.compile(r"\s*\[survived on file ([0-9a-f]{12})\]")
+PROOF_RE = re.compile(r"\s*\[proved on (file|sources) ([0-9a-f]+)\]")
+SURVIVED_RE = re.compile(r"\s*\[survived on (file|sources) ([0-9a-f]+)\]")
+INSTANCE_RE = re.compile(r"^\s*(awl_\w+)\s*(?:#|\w+\s*\()", re.MULTILINE)
 WORK = ROOT / "build" / "mutants"
 COLUMNS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "seed",
            "status", "note"]
@@ -479,6 +480,22 @@ def prove_equivalent(tree, row, gold, timeout):
     return ("fail" if code is not None and "DONE (FAIL" in text else "error"), cpu
 
 
+def sources_digest(tree, row):
+    """SHA-1 of what settles a recorded proof or survival of a row in a tree: the row's fault and
+    eqy set-up, its original file, every package of the file list and the file of every module
+    that the original file instantiates (which eqy reads as a black box)."""
+    listed = [line.strip() for line in (tree / "rtl" / "awl.f").read_text().splitlines()
+              if line.strip() and not line.startswith(("//", "#"))]
+    instances = set(INSTANCE_RE.findall((tree / row["file"]).read_text()))
+    names = {row["file"]} | {name for name in listed
+                             if name.endswith("_pkg.sv") or Path(name).stem in instances}
+    digest = hashlib.sha1(repr((row["line"], row["old"], row["new"],
+                                EQY_SETUP.get(row["id"], {}))).encode())
+    for name in sorted(names):
+        digest.update(name.encode() + b"\0" + (tree / name).read_bytes() + b"\0")
+    return digest.hexdigest()[:16]
+
+
 def copy_tree(destination):
     shutil.rmtree(destination, ignore_errors=True)
     shutil.copytree(ROOT, destination, symlinks=True,
@@ -494,24 +511,25 @@ def run(args):
     if not selected:
         sys.exit("no mutants to run")
 
-    # A row whose status the table already settles for the unchanged file is not built or run.
-    # An equivalent row keeps its proof, which covers every test of the row, and a waived row
-    # keeps its survival, which fails no run. Either runs again once its file changes.
+    # An equivalent row whose proof, or a waived row whose survival, was recorded on the same
+    # sources is not built or run. A run of either could only end killed, equivalent or waived,
+    # all of which pass, or fail to run, and the same sources built and ran before.
     def recorded(row):
         path = ROOT / row["file"]
         lines = path.read_text().splitlines()
         number = int(row["line"])
         if number > len(lines) or lines[number - 1].strip() != row["old"]:
             return None
-        digest = hashlib.sha1(path.read_bytes()).hexdigest()[:12]
+        digest = sources_digest(ROOT, row)
         proof = PROOF_RE.search(row["note"])
         survival = SURVIVED_RE.search(row["note"])
-        if args.reuse_proofs and row["status"] == "equivalent" \
-                and row["note"].startswith(EQUIVALENT) and proof and proof.group(1) == digest:
-            return "proof on file %s reused" % digest
-        if args.reuse_waivers and row["status"] == "survived" \
-                and row["note"].startswith(WAIVED) and survival and survival.group(1) == digest:
-            return "survival on file %s reused" % digest
+        reason = re.sub(r"\s*\[.*", "", row["note"])
+        if args.reuse_proofs and row["status"] == "equivalent" and row["note"].startswith(
+                EQUIVALENT) and proof and proof.groups() == ("sources", digest):
+            return "reused, sources %s unchanged since the proof; %s" % (digest, reason)
+        if args.reuse_waivers and row["status"] == "survived" and row["note"].startswith(
+                WAIVED) and survival and survival.groups() == ("sources", digest):
+            return "reused, sources %s unchanged since it survived; %s" % (digest, reason)
         return None
 
     reused = {row["id"]: recorded(row) for row in selected}
@@ -561,6 +579,7 @@ def run(args):
 
     lock = threading.Lock()
     row_cpu = {}
+    dropped = []
 
     def one(row):
         status_note = ""
@@ -568,9 +587,9 @@ def run(args):
         if reused[row["id"]]:
             with lock:
                 row_cpu[row["id"]] = 0
-                print("%s %s %s:%s %s (not run, %s)" % (row["id"], row["status"], row["file"],
-                                                       row["line"], row["operator"],
-                                                       reused[row["id"]]), flush=True)
+                print("%s %s %s:%s %s (%s)" % (row["id"], row["status"], row["file"],
+                                                row["line"], row["operator"], reused[row["id"]]),
+                      flush=True)
             return
         tree = WORK / row["id"]
         copy_tree(tree)
@@ -581,6 +600,7 @@ def run(args):
             status = "line gone"
         else:
             # The original file is kept beside the copy for the equivalence proof.
+            digest = sources_digest(tree, row)
             gold = tree / "eqy" / path.name
             gold.parent.mkdir(parents=True, exist_ok=True)
             shutil.copyfile(path, gold)
@@ -603,20 +623,21 @@ def run(args):
                     (tree / "mutant.log").read_text(errors="replace").splitlines()
                     if line.startswith(("FAIL ", "KNOWN ")))
             if status == "survived" and row["note"].startswith(EQUIVALENT):
-                # The digest of the compared file goes with a passing proof, for --reuse-proofs.
-                digest = hashlib.sha1(gold.read_bytes()).hexdigest()[:12]
+                # The digest of the sources goes with a passing proof, for --reuse-proofs.
                 proof, proof_cpu = prove_equivalent(tree, row, gold, args.timeout)
                 cpu += proof_cpu
                 status = {"pass": "equivalent", "fail": "survived"}.get(proof, proof)
                 if status == "equivalent":
                     row["note"] = PROOF_RE.sub("", row["note"]).rstrip() + \
-                        " [proved on file %s]" % digest
+                        " [proved on sources %s]" % digest
             if row["note"].startswith(WAIVED):
-                digest = hashlib.sha1(gold.read_bytes()).hexdigest()[:12]
                 row["note"] = SURVIVED_RE.sub("", row["note"]).rstrip()
                 if status == "survived":
-                    row["note"] += " [survived on file %s]" % digest
+                    row["note"] += " [survived on sources %s]" % digest
         with lock:
+            # A live row that leaves the count fails the run until it is re-pointed or replaced.
+            if status in GONE:
+                dropped.append(row["id"])
             row["status"] = status
             row_cpu[row["id"]] = cpu
             print("%s %s %s:%s %s (%d s, %d CPU s)%s" % (row["id"], status, row["file"],
@@ -659,12 +680,15 @@ def run(args):
     failing = [row for row in selected if row["status"] in ("timed out", "error")
                or (row["status"] == "survived" and not row["note"].startswith(WAIVED))]
     waived = sum(row["status"] == "survived" and row["note"].startswith(WAIVED) for row in selected)
-    print("mutants: %d rows, %d of them not run (status kept), %s, %d waived, %d failing, "
+    print("mutants: %d rows, %d of them reused without a run, %s, %d waived, %d failing, "
           "%.1f CPU minutes, %.1f minutes elapsed" % (
               len(selected), sum(bool(reason) for reason in reused.values()),
               ", ".join("%d %s" % (n, s) for s, n in sorted(counts.items())), waived,
               len(failing), sum(row_cpu.values()) / 60, (time.time() - started) / 60))
-    return 1 if failing else 0
+    if dropped:
+        print("mutants: %s left the count (line gone or no build): re-point or replace them"
+              % " ".join(sorted(dropped)))
+    return 1 if failing or dropped else 0
 
 
 def main():
