@@ -128,6 +128,8 @@ build_top() {
   flock "$lock"
   [[ -n $TB_CXX_OPT ]] && make_flags=("OPT_FAST=$TB_CXX_OPT" "OPT_GLOBAL=$TB_CXX_OPT")
   mkdir -p "$dir"
+  rm -f "$dir/ccache.log"
+  [[ -n ${OBJCACHE:-} ]] && export CCACHE_STATSLOG=$PWD/$dir/ccache.log
   # shellcheck disable=SC2086
   verilator --cc --exe --main --timing --assert $coverage -O2 -fno-dfg --output-groups 0 \
     --output-split-cfuncs 10000 -Wall -Wno-fatal --x-initial unique --x-assign unique \
@@ -169,6 +171,12 @@ build_top() {
   fi
   make -C "$dir/obj" -f Vtb_top.mk "${make_flags[@]}" Vtb_top >>"$dir/build.log" 2>&1 &&
     touch "$dir/built"
+
+  # The cache misses show whether a build that should have come from the cache did.
+  if [[ -f $dir/ccache.log ]]; then
+    echo "build_top: $(grep -cx cache_miss "$dir/ccache.log") of $(grep -c '^# ' \
+      "$dir/ccache.log") compiles missed the compiler cache" >>"$dir/build.log"
+  fi
   return 0
 }
 

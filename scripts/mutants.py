@@ -610,13 +610,18 @@ def run(args):
             result, cpu = with_token(tree, row["test"])
             took = time.time() - (tree / "started").stat().st_mtime
             status = {"pass": "survived", "fail": "killed"}.get(result, result)
-            # A top-level build names the generated files that it compiled afresh at -O0.
+            # A top-level build names the generated files that it compiled afresh at -O0, and
+            # the compiles that missed the compiler cache.
             for log in sorted((tree / "build" / "tb").glob("*/build.log")):
-                fresh = re.search(r"^build_top: (\d+) of (\d+) files differ",
-                                  log.read_text(errors="replace"), re.MULTILINE)
+                text = log.read_text(errors="replace")
+                fresh = re.search(r"^build_top: (\d+) of (\d+) files differ", text, re.MULTILINE)
+                missed = re.search(r"^build_top: (\d+) of (\d+) compiles missed", text,
+                                   re.MULTILINE)
                 if fresh:
                     status_note += ", %s: %s of %s files compiled at -O0" % (
                         log.parent.name, fresh.group(1), fresh.group(2))
+                if missed:
+                    status_note += ", %s of %s compiles missed the cache" % missed.groups()
             if status == "killed" and row["test"].startswith(TOP_TESTS):
                 status_note += ", by " + ", ".join(
                     " ".join(line.split()[1:7]) for line in
