@@ -311,27 +311,6 @@ until that row is re-pointed or replaced. A survivor gets a new test, or is
 proved equivalent with eqy. At most two rows may be waived, each with a note that starts with
 ``waived:`` and gives the reason.
 
-The script prints the wall time of each row from the moment it gets its token, its CPU time,
-which is that of every process the row waited for, including an equivalence proof, and for each
-top-level configuration that the row built the number of generated files compiled at ``-O0``.
-
-In the last full ``make mutants`` (``JOBS=4``, on the clone of a ``.ci/run``), the largest rows
-were ``M23`` (1,239 CPU seconds, both top-level configurations), ``M33`` (1,128, both
-configurations and seven runs), ``M21`` (830), ``M22`` (790) and ``M05`` (308, the whole tag
-pipeline testbench with its proof reused). ``M05``, ``M08``, ``M23`` and the two waived rows
-spent that time on builds and runs that their recorded proofs and waivers already settle, and with
-``--reuse-proofs`` and ``--reuse-waivers`` they are now not built while their files are
-unchanged.
-
-``M21`` and ``M22`` were run again with ``--rows`` and ``--jobs 2`` after a build of the small
-configuration in the same tree, on the shared 8-core machine at a load average of about 22. Alone,
-``M21`` compiled 2 of the 83 generated files at ``-O0`` and took 58 CPU seconds, and the compiler
-cache served every other compile by a direct hit. Run together, ``M21`` took 49 CPU seconds and
-``M22``, which compiled 4 files at ``-O0``, took 89. Most of that is Verilator itself, and the test
-fails within 2 seconds. The 830 and 790 seconds of the earlier run were not reproduced, and its
-logs were not kept, so their cause is not known. The count of ``-O0`` files in the row line now
-shows whether a row missed the cache.
-
 Equivalent mutants
 ==================
 
@@ -368,8 +347,9 @@ CI keeps the recorded status of two kinds of row without a build, a test or a pr
 as long as the same digest comes out of the tree at the start of the run. The digest is SHA-1,
 cut to 16 hex digits, over the row's line, old and new text and eqy set-up, and over the contents
 of its original file, every package of ``rtl/awl.f`` and the file of every module that the
-original file instantiates. These are all that the proof elaborates. It is taken from file
-contents only, never from dates. A change to any of these files, or a note with no digest, runs
+original file instantiates. The proof reads no other file that can change its result, because
+it elaborates only the mutated module, with the modules below it as black boxes. The digest is
+taken from file contents only, never from dates. A change to any of these files, or a note with no digest, runs
 the row again with its test and, for an equivalent row, its proof, and the run records the new
 digest. A run without the two options builds and runs every live row.
 
@@ -390,6 +370,41 @@ mutant from building or running is found only by a run without the options. The 
 ``M05`` holds at the formal size, so its reuse also skips the tag pipeline tests at the other
 sizes, which could only kill it. Killed rows are never reused, because a kill depends on the tests
 and on the whole design.
+
+Run cost
+========
+
+The script prints the wall time of each row from the moment it gets its token and its CPU time,
+which is that of every process the row waited for, including an equivalence proof. For each
+top-level configuration that a row built it adds the number of generated files compiled at
+``-O0`` and the number of compiles that missed the compiler cache, which ``dv/run_tests.sh``
+writes to the row's build log. The two counts are equal when every unchanged file came from the
+cache.
+
+In the last full ``make mutants`` before the reuse options (``JOBS=4``, on the clone of a
+``.ci/run``), the largest rows were ``M23`` (1,239 CPU seconds), ``M33`` (1,128), ``M21``
+(830), ``M22`` (790) and ``M05`` (308), and the step took 98.9 CPU minutes. ``M05``, ``M08``,
+``M23`` and the two waived rows are now reused while their sources are unchanged.
+
+We then measured the rows on the shared 8-core machine at a load average of 13 to 24, with
+``COVERAGE=0`` and ``--skip-baseline``, after ``COVERAGE=0 JOBS=2 bash dv/run_tests.sh
+victim_tiers_traffic trk_commit_load`` had built both top-level configurations in the same tree.
+The coverage builds of ``make test`` and CI were not used.
+
+- ``COVERAGE=0 python3 scripts/mutants.py run --rows M05 M08 M23 M27 M33 M21 M22 --skip-baseline
+  --jobs 2`` took 60.7 CPU minutes and 36.2 minutes. ``M05`` (1,209 CPU seconds), ``M08``
+  (764) and ``M23`` (1,379) passed their tests and were proved equivalent again, and ``M27``
+  (43) and ``M33`` (101) survived. This run recorded the digests that the table now holds.
+  ``M21`` (60 CPU seconds) and ``M22`` (83) each compiled 4 of the 74 files of the small
+  configuration at ``-O0``, so their 830 and 790 seconds of the earlier run were not reproduced,
+  and their cause is still not known.
+- ``COVERAGE=0 python3 scripts/mutants.py run --skip-baseline --reuse-proofs --reuse-waivers
+  --jobs 2``, with the options of CI, reused 5 rows and ran 25. Every status matched the table.
+  It took 16.8 CPU minutes and 9.0 minutes. The largest rows were ``M24`` (85 CPU seconds),
+  ``M16`` (82), ``M28`` (75), ``M13`` (68), ``M12`` (66), ``M25`` (65) and ``M02`` (64). Each
+  top-level row compiled 2 to 8 files at ``-O0`` and missed the cache on exactly those, except
+  ``M21`` and ``M22``, whose ``-O0`` files the run before had left in the cache.
+
 Table
 =====
 

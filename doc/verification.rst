@@ -111,13 +111,14 @@ with a failure.
 Run time
 ========
 
-The aims are 10 minutes for ``make test`` on 8 cores and 30 minutes for the whole CI run with
-the formal proofs, and a 2-core machine must finish the CI run within 90 minutes. A top-level
-run line reports its run time in seconds. ``make test`` writes the wall and CPU seconds of every
-build and run to ``build/tb/times.txt`` and prints their CPU total, ``make mutants`` prints the
-CPU seconds of each row, and ``.ci/run`` prints the number of cores and the elapsed time, CPU
-time and load average of each of its steps. CPU time is the figure to compare, because the
-machines are shared.
+The aims are 10 minutes for lint, elaboration and ``make test``, and 30 minutes for the whole CI
+run with coverage, formal proofs and mutants. CI fails after 120 minutes, and the whole run must
+end well inside that on a machine with 2 cores. A top-level run line reports its run time in
+seconds. ``make test`` writes the wall and CPU seconds of every build and run to
+``build/tb/times.txt`` and prints their CPU total, ``make mutants`` prints the CPU seconds of
+each row, and ``.ci/run`` prints the number of cores and the elapsed time, CPU time and load
+average of each of its steps. CPU time is the figure to compare, because the machines are
+shared.
 
 Every C++ compile goes through ccache, with the cache in ``build/ccache``. The unit testbench
 builds then compile the Verilator runtime once per set of flags, which took a build of a
@@ -205,6 +206,23 @@ fault changes, and those at ``-O0``.
   ``make formal`` with ``FORMAL_JOBS=2`` passed in 18.5 minutes and 20.8 CPU minutes, and
   ``make coverage`` passed. Together that is about 193 CPU minutes, or at least 97 minutes on 2
   cores.
+- ``make mutants`` now reuses the recorded results of the equivalent and waived rows while their
+  sources are unchanged (see the mutation note, Reused results). In that run those rows had
+  taken at least 44.6 of the 98.9 CPU minutes (``M23`` 1,239 CPU seconds, ``M33`` 1,128 and
+  ``M05`` 308). Measured afterwards on the shared machine (load average 13 to 24) with
+  ``COVERAGE=0 python3 scripts/mutants.py run --skip-baseline --reuse-proofs --reuse-waivers
+  --jobs 2``, after a build of both top-level configurations without coverage in the same tree,
+  the step reused 5 rows, ran 25 with the statuses of the table, and took 16.8 CPU minutes and
+  9.0 minutes. The same five rows, run without reuse by ``--rows``, took 58.3 CPU minutes. The
+  mutation note (Run cost) gives the rows.
+- The two top-level builds without coverage took 924 CPU seconds (full) and 683 (small), in
+  ``COVERAGE=0 JOBS=2 bash dv/run_tests.sh victim_tiers_traffic trk_commit_load``.
+- No whole ``.ci/run`` and no whole ``make test`` was run after these changes. From the figures
+  above (lint, elaboration and ``make test`` 73.1 CPU minutes in the last CI run, mutants 16.8,
+  formal 20.8), the CI run needs about 111 CPU minutes, so about 56 minutes on 2 cores with both
+  busy. The formal step alone took 18.5 minutes of wall time with 2 jobs, which puts a
+  2-core run near 70 minutes. The mutant figure is from builds without coverage and a compiler
+  cache that already held some rows' ``-O0`` files, so CI will take somewhat more.
 
 Tests
 =====
