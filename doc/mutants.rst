@@ -349,9 +349,9 @@ cut to 16 hex digits, over the row's line, old and new text and eqy set-up, and 
 of its original file, every package of ``rtl/awl.f`` and the file of every module that the
 original file instantiates. The proof reads no other file that can change its result, because
 it elaborates only the mutated module, with the modules below it as black boxes. The digest is
-taken from file contents only, never from dates. A change to any of these files, or a note with no digest, runs
-the row again with its test and, for an equivalent row, its proof, and the run records the new
-digest. A run without the two options builds and runs every live row.
+taken from file contents only, never from dates. A change to any of these files, or a note with
+no digest, runs the row again with its test and, for an equivalent row, its proof, and the run
+records the new digest. A run without the two options builds and runs every live row.
 
 A reused row is printed with its kept status, the word ``reused``, the digest and the reason from
 its note, for example::

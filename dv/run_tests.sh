@@ -63,9 +63,10 @@ for script in dv/unit/*/run.sh; do
 done
 
 # KNOWN ISSUES
-# A line names one run and gives its reason after a colon: a top-level run by the test, seed and
-# configuration of its line in the test list, or a unit testbench configuration as unit/<tb>/<config>.
-# A line in neither form stops the script, because it would hide nothing or too much.
+# A line names one run and gives its reason after a colon: a top-level run by the test, seed
+# and configuration of its line in the test list, or a unit testbench configuration as
+# unit/<tb>/<config>. A line in neither form stops the script, because it would hide nothing or
+# too much.
 declare -A known=()
 declare -A known_seen=()
 if [[ -f $known_file ]]; then
