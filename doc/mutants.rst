@@ -269,7 +269,9 @@ reports no build, or a failing unit configuration whose build left no executable
 row ``no build``, and one that reports the script's own time-out makes it ``timed out``. Any other ``FAIL`` line, or a ``KNOWN``
 line, is a kill, because the baseline run of the same tests passed. A test stopped by the
 testbench watchdog has failed, and that is a kill. The line printed for a killed top-level row
-names the tests that failed, with their run times.
+names the tests that failed, with their run times. A job of ``dv/run_tests.sh`` that leaves no
+result, because it or its build was stopped, is reported as ``(no result``, which makes the row
+``error``.
 
 .. list-table::
    :header-rows: 1
@@ -303,45 +305,11 @@ the same index with and without the fault), while in the module copy it had befo
 eqy set-up compares a module, not a package. It is the second waiver, with ``M33``.
 
 A build error is never a kill, and neither is a time-out. ``run`` exits non-zero if any row is
-``timed out``, ``error``, or ``survived`` without a waiver. A survivor gets a new test, or is
+``timed out``, ``error``, or ``survived`` without a waiver, and also if a live row turns
+``line gone`` or ``no build`` in the run, because the table then holds fewer than 30 live rows
+until that row is re-pointed or replaced. A survivor gets a new test, or is
 proved equivalent with eqy. At most two rows may be waived, each with a note that starts with
 ``waived:`` and gives the reason.
-
-The script prints the wall time of each row from the moment it gets its token, and its CPU time,
-which is that of every process the row waited for, including an equivalence proof. The CPU times
-below are from one run of ``.ci/run`` with ``JOBS=8`` on a clean clone, on a shared 8-core
-machine at a load average of 30 to 39 from other work, beside ``make test`` in the same make. In
-that run the top-level rows did not yet wait for the builds of ``make test``, so the five rows
-that started while its small build was compiling compiled in full, and the rows that started
-after it found the unchanged files in the cache. The 29 rows that finished kept the status recorded in the table, and ``M32`` had not finished
-when the run was stopped.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Rows
-     - CPU time per row
-   * - ``awl_cfg`` (``small``)
-     - 7 to 39 s
-   * - ``awl_data`` (``small``)
-     - 10 to 101 s
-   * - ``awl_mshr`` (``formal``)
-     - 6 to 46 s
-   * - ``awl_tagpipe`` (``formal_size``, ``wide``)
-     - 35 to 119 s
-   * - ``M05`` (whole tag pipeline testbench, proof reused)
-     - 1,045 s
-   * - ``M08`` (whole tracker testbench, proof reused)
-     - 144 s
-   * - top-level rows compiled in full (``M21``, ``M22``, ``M25``, ``M27``, and ``M23`` with
-       both configurations)
-     - 515 to 1,809 s
-   * - top-level rows with the builds in the cache (``M24``, ``M30``, ``M28`` with four runs,
-       ``M33`` with both configurations and seven runs)
-     - 48 to 254 s
-
-Before the cache, a row compiled its top-level build without coverage and without optimization,
-and such a build of the small configuration took 290 CPU seconds.
 
 Equivalent mutants
 ==================
@@ -363,12 +331,79 @@ then holds from reset. As a check of that set-up, we ran the set-up of ``M05`` (
 were mapped) on a copy in which the reset value of ``p4_valid_r`` was flipped instead, and eqy
 reported the two as not equivalent.
 
-The status ``equivalent`` is given only by a passing proof. Its note then records the SHA-1 of
-the original file that was compared (``[proved on file ...]``). With ``--reuse-proofs``, which CI
-uses, a row that is ``equivalent`` in the table, whose test still passes and whose file still has
-that digest keeps its status without a new proof, because the proof covers exactly that file. Any
-change to the file brings the proof back. A proof that fails leaves the row ``survived``, and one
-that cannot run leaves it ``error``.
+The status ``equivalent`` is given only by a passing proof. A proof that fails leaves the row
+``survived``, and one that cannot run leaves it ``error``.
+
+Reused results
+==============
+
+CI keeps the recorded status of two kinds of row without a build, a test or a proof:
+
+- with ``--reuse-proofs``, an ``equivalent`` row whose note carries the digest of the sources of
+  its last passing proof (``[proved on sources ...]``),
+- with ``--reuse-waivers``, a waived row that is ``survived`` and whose note carries the digest of
+  the sources on which it last survived (``[survived on sources ...]``),
+
+as long as the same digest comes out of the tree at the start of the run. The digest is SHA-1,
+cut to 16 hex digits, over the row's line, old and new text and eqy set-up, and over the contents
+of its original file, every package of ``rtl/awl.f`` and the file of every module that the
+original file instantiates. The proof reads no other file that can change its result, because
+it elaborates only the mutated module, with the modules below it as black boxes. The digest is
+taken from file contents only, never from dates. A change to any of these files, or a note with
+no digest, runs the row again with its test and, for an equivalent row, its proof, and the run
+records the new digest. A run without the two options builds and runs every live row.
+
+A reused row is printed with its kept status, the word ``reused``, the digest and the reason from
+its note, for example::
+
+   M27 survived rtl/awl_ingress_pkg.sv:32 < to <= (reused, sources 0123456789abcdef unchanged
+   since it survived; waived: the extra pass reads bit ENTRIES, ...)
+
+and the summary line of ``run`` gives the number of reused rows.
+
+We reuse only these two kinds, because while the digest matches no run of them can fail
+``make mutants`` by a result. Such a row can be killed, which passes and only makes its proof or
+waiver unneeded, or it can survive, which is waived or proved again on the same sources. What
+reuse gives up is a run that cannot build or finish. The tests, the testbench and the modules
+that the file does not instantiate are outside the digest, so a change there that stops the
+mutant from building or running is found only by a run without the options. The proof of
+``M05`` holds at the formal size, so its reuse also skips the tag pipeline tests at the other
+sizes, which could only kill it. Killed rows are never reused, because a kill depends on the tests
+and on the whole design.
+
+Run cost
+========
+
+The script prints the wall time of each row from the moment it gets its token and its CPU time,
+which is that of every process the row waited for, including an equivalence proof. For each
+top-level configuration that a row built it adds the number of generated files compiled at
+``-O0`` and the number of compiles that missed the compiler cache, which ``dv/run_tests.sh``
+writes to the row's build log. The two counts are equal when every unchanged file came from the
+cache.
+
+In the last full ``make mutants`` before the reuse options (``JOBS=4``, on the clone of a
+``.ci/run``), the largest rows were ``M23`` (1,239 CPU seconds), ``M33`` (1,128), ``M21``
+(830), ``M22`` (790) and ``M05`` (308), and the step took 98.9 CPU minutes. ``M05``, ``M08``,
+``M23`` and the two waived rows are now reused while their sources are unchanged.
+
+We then measured the rows on the shared 8-core machine at a load average of 13 to 24, with
+``COVERAGE=0`` and ``--skip-baseline``, after ``COVERAGE=0 JOBS=2 bash dv/run_tests.sh
+victim_tiers_traffic trk_commit_load`` had built both top-level configurations in the same tree.
+The coverage builds of ``make test`` and CI were not used.
+
+- ``COVERAGE=0 python3 scripts/mutants.py run --rows M05 M08 M23 M27 M33 M21 M22 --skip-baseline
+  --jobs 2`` took 60.7 CPU minutes and 36.2 minutes. ``M05`` (1,209 CPU seconds), ``M08``
+  (764) and ``M23`` (1,379) passed their tests and were proved equivalent again, and ``M27``
+  (43) and ``M33`` (101) survived. This run recorded the digests that the table now holds.
+  ``M21`` (60 CPU seconds) and ``M22`` (83) each compiled 4 of the 74 files of the small
+  configuration at ``-O0``, so their 830 and 790 seconds of the earlier run were not reproduced,
+  and their cause is still not known.
+- ``COVERAGE=0 python3 scripts/mutants.py run --skip-baseline --reuse-proofs --reuse-waivers
+  --jobs 2``, with the options of CI, reused 5 rows and ran 25. Every status matched the table.
+  It took 16.8 CPU minutes and 9.0 minutes. The largest rows were ``M24`` (85 CPU seconds),
+  ``M16`` (82), ``M28`` (75), ``M13`` (68), ``M12`` (66), ``M25`` (65) and ``M02`` (64). Each
+  top-level row compiled 2 to 8 files at ``-O0`` and missed the cache on exactly those, except
+  ``M21`` and ``M22``, whose ``-O0`` files the run before had left in the cache.
 
 Table
 =====

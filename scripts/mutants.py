@@ -17,7 +17,9 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants.tsv"
 KNOWN = ROOT / "dv" / "tests" / "known_issues.txt"
-PROOF_RE = re.compile(r"\s*\[proved on file ([0-9a-f]{12})\]")
+PROOF_RE = re.compile(r"\s*\[proved on (file|sources) ([0-9a-f]+)\]")
+SURVIVED_RE = re.compile(r"\s*\[survived on (file|sources) ([0-9a-f]+)\]")
+INSTANCE_RE = re.compile(r"^\s*(awl_\w+)\s*(?:#|\w+\s*\()", re.MULTILINE)
 WORK = ROOT / "build" / "mutants"
 COLUMNS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "seed",
            "status", "note"]
@@ -431,6 +433,8 @@ def top_result(tree, log, code):
         return "no build"
     if any("(time-out after" in rest for rest in failed):
         return "timed out"
+    if any("(no result" in rest for rest in failed):
+        return "error"
     if failed:
         return "fail"
     return "pass" if verdicts and code == 0 else "error"
@@ -476,6 +480,22 @@ def prove_equivalent(tree, row, gold, timeout):
     return ("fail" if code is not None and "DONE (FAIL" in text else "error"), cpu
 
 
+def sources_digest(tree, row):
+    """SHA-1 of what settles a recorded proof or survival of a row in a tree: the row's fault and
+    eqy set-up, its original file, every package of the file list and the file of every module
+    that the original file instantiates (which eqy reads as a black box)."""
+    listed = [line.strip() for line in (tree / "rtl" / "awl.f").read_text().splitlines()
+              if line.strip() and not line.startswith(("//", "#"))]
+    instances = set(INSTANCE_RE.findall((tree / row["file"]).read_text()))
+    names = {row["file"]} | {name for name in listed
+                             if name.endswith("_pkg.sv") or Path(name).stem in instances}
+    digest = hashlib.sha1(repr((row["line"], row["old"], row["new"],
+                                EQY_SETUP.get(row["id"], {}))).encode())
+    for name in sorted(names):
+        digest.update(name.encode() + b"\0" + (tree / name).read_bytes() + b"\0")
+    return digest.hexdigest()[:16]
+
+
 def copy_tree(destination):
     shutil.rmtree(destination, ignore_errors=True)
     shutil.copytree(ROOT, destination, symlinks=True,
@@ -490,6 +510,29 @@ def run(args):
                 and (not args.rows or row["id"] in args.rows)]
     if not selected:
         sys.exit("no mutants to run")
+
+    # An equivalent row whose proof, or a waived row whose survival, was recorded on the same
+    # sources is not built or run. A run of either could only end killed, equivalent or waived,
+    # all of which pass, or fail to run, and the same sources built and ran before.
+    def recorded(row):
+        path = ROOT / row["file"]
+        lines = path.read_text().splitlines()
+        number = int(row["line"])
+        if number > len(lines) or lines[number - 1].strip() != row["old"]:
+            return None
+        digest = sources_digest(ROOT, row)
+        proof = PROOF_RE.search(row["note"])
+        survival = SURVIVED_RE.search(row["note"])
+        reason = re.sub(r"\s*\[.*", "", row["note"])
+        if args.reuse_proofs and row["status"] == "equivalent" and row["note"].startswith(
+                EQUIVALENT) and proof and proof.groups() == ("sources", digest):
+            return "reused, sources %s unchanged since the proof; %s" % (digest, reason)
+        if args.reuse_waivers and row["status"] == "survived" and row["note"].startswith(
+                WAIVED) and survival and survival.groups() == ("sources", digest):
+            return "reused, sources %s unchanged since it survived; %s" % (digest, reason)
+        return None
+
+    reused = {row["id"]: recorded(row) for row in selected}
     waivers = [row for row in rows if row["note"].startswith(WAIVED)]
     if len(waivers) > 2:
         sys.exit("more than two waivers")
@@ -497,14 +540,17 @@ def run(args):
     # The unchanged tree must pass every test first, or a kill means nothing. After a passing
     # make test, which runs every test a row names, the baseline runs can be skipped, as long as
     # no named test is a listed known issue.
+    # A known-issue line names a top-level run by test, seed and configuration, or a unit
+    # configuration (unit/tagpipe/small), which a row may name whole (unit/tagpipe).
     if args.skip_baseline:
-        known = {line.split()[0] for line in KNOWN.read_text().splitlines()
-                 if line.strip() and not line.startswith("#")}
+        known = [line.split(":", 1)[0].split() for line in KNOWN.read_text().splitlines()
+                 if line.strip() and not line.startswith("#")]
         for row in selected:
-            listed = known.intersection(row["test"].split()[1:])
+            listed = [" ".join(key) for key in known for test in row["test"].split()[1:]
+                      if key and (key[0] == test or key[0].startswith(test + "/"))]
             if listed:
-                sys.exit("%s names known issues %s: run its baseline" % (row["id"],
-                                                                         " ".join(listed)))
+                sys.exit("%s names known issues (%s): run its baseline" % (row["id"],
+                                                                          ", ".join(listed)))
 
     # One make jobserver serves every row: that of a calling make when JOBS and --jobs are not
     # given, else one of our own. A row holds one token while it runs, and the builds and runs
@@ -525,17 +571,26 @@ def run(args):
         return test, tree, with_token(tree, test)[0]
 
     with ThreadPoolExecutor(max_workers=tokens.jobs) as pool:
-        tests = [] if args.skip_baseline else sorted({row["test"] for row in selected})
+        tests = [] if args.skip_baseline else sorted({row["test"] for row in selected
+                                                      if not reused[row["id"]]})
         for test, tree, result in pool.map(baseline, tests):
             if result != "pass":
                 sys.exit("baseline %s: %s (see %s)" % (test, result, tree / "mutant.log"))
 
     lock = threading.Lock()
     row_cpu = {}
+    dropped = []
 
     def one(row):
         status_note = ""
         took = cpu = 0
+        if reused[row["id"]]:
+            with lock:
+                row_cpu[row["id"]] = 0
+                print("%s %s %s:%s %s (%s)" % (row["id"], row["status"], row["file"],
+                                                row["line"], row["operator"], reused[row["id"]]),
+                      flush=True)
+            return
         tree = WORK / row["id"]
         copy_tree(tree)
         path = tree / row["file"]
@@ -545,6 +600,7 @@ def run(args):
             status = "line gone"
         else:
             # The original file is kept beside the copy for the equivalence proof.
+            digest = sources_digest(tree, row)
             gold = tree / "eqy" / path.name
             gold.parent.mkdir(parents=True, exist_ok=True)
             shutil.copyfile(path, gold)
@@ -554,27 +610,39 @@ def run(args):
             result, cpu = with_token(tree, row["test"])
             took = time.time() - (tree / "started").stat().st_mtime
             status = {"pass": "survived", "fail": "killed"}.get(result, result)
+            # A top-level build names the generated files that it compiled afresh at -O0, and
+            # the compiles that missed the compiler cache.
+            for log in sorted((tree / "build" / "tb").glob("*/build.log")):
+                text = log.read_text(errors="replace")
+                fresh = re.search(r"^build_top: (\d+) of (\d+) files differ", text, re.MULTILINE)
+                missed = re.search(r"^build_top: (\d+) of (\d+) compiles missed", text,
+                                   re.MULTILINE)
+                if fresh:
+                    status_note += ", %s: %s of %s files compiled at -O0" % (
+                        log.parent.name, fresh.group(1), fresh.group(2))
+                if missed:
+                    status_note += ", %s of %s compiles missed the cache" % missed.groups()
             if status == "killed" and row["test"].startswith(TOP_TESTS):
-                status_note = " by " + ", ".join(
+                status_note += ", by " + ", ".join(
                     " ".join(line.split()[1:7]) for line in
                     (tree / "mutant.log").read_text(errors="replace").splitlines()
                     if line.startswith(("FAIL ", "KNOWN ")))
             if status == "survived" and row["note"].startswith(EQUIVALENT):
-                # A proof holds while the file it compared is unchanged, so --reuse-proofs takes
-                # the digest recorded with the last passing proof instead of proving again.
-                digest = hashlib.sha1(gold.read_bytes()).hexdigest()[:12]
-                recorded = PROOF_RE.search(row["note"])
-                if args.reuse_proofs and row["status"] == "equivalent" and recorded \
-                        and recorded.group(1) == digest:
-                    proof = "pass"
-                else:
-                    proof, proof_cpu = prove_equivalent(tree, row, gold, args.timeout)
-                    cpu += proof_cpu
+                # The digest of the sources goes with a passing proof, for --reuse-proofs.
+                proof, proof_cpu = prove_equivalent(tree, row, gold, args.timeout)
+                cpu += proof_cpu
                 status = {"pass": "equivalent", "fail": "survived"}.get(proof, proof)
                 if status == "equivalent":
                     row["note"] = PROOF_RE.sub("", row["note"]).rstrip() + \
-                        " [proved on file %s]" % digest
+                        " [proved on sources %s]" % digest
+            if row["note"].startswith(WAIVED):
+                row["note"] = SURVIVED_RE.sub("", row["note"]).rstrip()
+                if status == "survived":
+                    row["note"] += " [survived on sources %s]" % digest
         with lock:
+            # A live row that leaves the count fails the run until it is re-pointed or replaced.
+            if status in GONE:
+                dropped.append(row["id"])
             row["status"] = status
             row_cpu[row["id"]] = cpu
             print("%s %s %s:%s %s (%d s, %d CPU s)%s" % (row["id"], status, row["file"],
@@ -594,6 +662,9 @@ def run(args):
             test_configs.setdefault(fields[0], set()).add(fields[2])
 
     def ordered(row):
+        if reused[row["id"]]:
+            one(row)
+            return
         for name in row["test"].split()[1:]:
             for config in sorted(test_configs.get(name, ())):
                 lock = ROOT / "build" / "tb" / (config + ".lock")
@@ -614,10 +685,15 @@ def run(args):
     failing = [row for row in selected if row["status"] in ("timed out", "error")
                or (row["status"] == "survived" and not row["note"].startswith(WAIVED))]
     waived = sum(row["status"] == "survived" and row["note"].startswith(WAIVED) for row in selected)
-    print("mutants: %d run, %s, %d waived, %d failing, %.1f CPU minutes, %.1f minutes elapsed" % (
-        len(selected), ", ".join("%d %s" % (n, s) for s, n in sorted(counts.items())), waived,
-        len(failing), sum(row_cpu.values()) / 60, (time.time() - started) / 60))
-    return 1 if failing else 0
+    print("mutants: %d rows, %d of them reused without a run, %s, %d waived, %d failing, "
+          "%.1f CPU minutes, %.1f minutes elapsed" % (
+              len(selected), sum(bool(reason) for reason in reused.values()),
+              ", ".join("%d %s" % (n, s) for s, n in sorted(counts.items())), waived,
+              len(failing), sum(row_cpu.values()) / 60, (time.time() - started) / 60))
+    if dropped:
+        print("mutants: %s left the count (line gone or no build): re-point or replace them"
+              % " ".join(sorted(dropped)))
+    return 1 if failing or dropped else 0
 
 
 def main():
@@ -638,7 +714,11 @@ def main():
     run_parser.add_argument("--skip-baseline", action="store_true",
                             help="only after a passing make test")
     run_parser.add_argument("--reuse-proofs", action="store_true",
-                            help="keep a recorded equivalence proof whose file is unchanged")
+                            help="keep a recorded equivalence proof whose file is unchanged, "
+                            "without running the row")
+    run_parser.add_argument("--reuse-waivers", action="store_true",
+                            help="keep the recorded survival of a waived row whose file is "
+                            "unchanged, without running the row")
     args = parser.parse_args()
     args.table = args.table.resolve()
     return {"count": count, "draw": draw, "run": run}[args.command](args)
