@@ -26,7 +26,8 @@ and 275.2 for ``fakeregfile_128x64``), tiled in width and, past the macro depth,
 registered row select in front of the read mux. The line-buffer shapes of the data path
 (16 x 256, 16 x 288 and 8 x 288) all land on ``fakeregfile_32x46``, in 6, 7 and 7 instances.
 Those of 4,096 bits or less are kept in macros by the wrapper's ``ALWAYS_MACROS`` parameter. The
-64 x 114 tracker payload takes two ``fakeregfile_64x64``, as does a 64 x 128 test shape, and
+tracker payload is two RAMs of 64 x 58 and 64 x 56, each one ``fakeregfile_64x64``. A 64 x 128
+test shape takes two, and
 256 x 64 takes two rows of ``fakeregfile_128x64``. The liberty views time ``rdata_out`` only after a read, so the wrapper
 keeps the last read word in a ``WIDTH``-bit register to hold ``o_rd_data`` between reads. They
 say nothing about a read and a write of one address on the same edge. We take the macro to return
@@ -464,7 +465,7 @@ limit now measure:
      - 24,505
      - whole
    * - ``awl_data_fill``
-     - 12,664
+     - 12,708
      - whole
    * - ``awl_data_store``
      - 9,633
@@ -473,17 +474,18 @@ limit now measure:
      - 3,776
      - whole
    * - ``awl_ingress``
-     - 53,422
+     - 53,904
      - whole
    * - ``awl_mshr``
-     - 46,009 (75,678 before the payload RAM)
+     - 46,455 (75,678 before the payload RAM)
      - whole
    * - ``awl_tagpipe``
      - 53,168 (79,615 before the row storage cut)
      - whole
 
-The ``awl_data`` figures are from the RTL with one line buffer RAM per line, before the split by
-beat. The ``awl_ingress`` and ``awl_mshr`` figures are from the RTL of this release. ``awl_data`` is
+The ``awl_data`` and ``awl_data_bank`` figures are from the RTL with one line buffer RAM per
+line, before the split by beat. The ``awl_data_fill``, ``awl_data_store``, ``awl_ingress`` and
+``awl_mshr`` figures are from the RTL of this release. ``awl_data`` is
 laid out as its four kinds of sub-module, one bank standing for all four, which leaves about
 4,000 cells of its own arbiters and FIFOs without a layout.
 
