@@ -197,7 +197,8 @@ fault changes, and those at ``-O0``.
 - The last ``.ci/run`` of this release ran on a clean clone with an empty HOME and ``JOBS=4``,
   on the 8-core machine shared with two to four layouts and a full-size synthesis (load average
   12 to 20). Lint, elaboration and ``make test`` took 58.6 minutes and 73.1 CPU minutes (204
-  passed, 1 failed: ``victim_tiers_traffic``, now a known issue), and the run stopped there. The
+  passed, 1 failed: ``victim_tiers_traffic``, then listed as a known issue and dropped from the
+  list once its fifth phase was added), and the run stopped there. The
   later steps were then run by hand in the same clone. ``make mutants`` with ``JOBS=4`` took 30.5
   minutes and 98.9 CPU minutes, and failed only on ``M27``, which survived after its loop moved
   into ``awl_ingress_pkg`` and is now waived. Its largest rows were ``M23`` (1,239 CPU seconds),
