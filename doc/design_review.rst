@@ -292,9 +292,12 @@ We also checked these points and found no fault:
   commands accepted with their beat 1.
 - Reset. Every read of the four buffers is gated by reset state (busy, present and full-line flags,
   pick and load registers), and no port accepts a transfer until the tag walk ends, so no RAM row is
-  read before it is written after a reset.
-- Errors. RRESP errors, fill readers, poison of the line store and the full-line flags stay in
-  flops and gate the RAM data. The write-data channels carry no poison, so there is nothing to
+  read before it is written after a reset. Later, to meet timing, a full-line write was stored
+  with every byte enable set as its beats are written, so the full-line flags no longer gate the
+  slot read. A slot is read only after both of its beats are in and its write has committed.
+- Errors. RRESP errors, fill readers and poison of the line store stay in flops and gate the RAM
+  data. The full-line flags did so too until full-line writes were stored with every byte enable
+  set. The write-data channels carry no poison, so there is nothing to
   carry through the write-data RAM.
 - With ``WB_CREDITS`` or ``ST_CREDITS`` at 1 the wrapper address would be ``$clog2(1) = 0`` bits
   wide. The parameter table gave no minimum for the credits. A minimum of 2, with an elaboration

@@ -100,13 +100,14 @@ An entry moves through these states:
 
 A credit is owed back whenever an RD, WB or ST entry goes to FREE. The owed count of each class
 starts at the class size after reset, and one credit per class leaves per cycle once
-``i_init_done`` has been seen. The entries that go to FREE are registered and added to the owed
-counts one cycle later, so a credit leaves at the earliest in the second cycle after its entry has
-become free. The free of an entry is decided from port inputs of the same cycle (the opcode at
-accept, the answer readies, the slot release), and that decision, the population count and the
-add did not fit into one cycle together. A credit is only delayed by this, never returned early
-or twice. The request ports are ready from the cycle after ``i_init_done``
-rises, which is never later than the first credit.
+``i_init_done`` has been seen. An entry is counted in the first cycle that it reads FREE, as the
+difference between the free vector and its registered copy, and its credit leaves at the earliest
+in the second cycle after that. The count is not taken from the next state of the entry, because that state
+depends on port inputs of the same cycle (the opcode at accept, the answer readies, the slot
+release), and their decode, the population count and the add did not fit into one cycle. An
+entry is accepted only from FREE and stays busy for at least one cycle, so every free is seen
+once. The request ports are ready from the cycle after ``i_init_done`` rises, which is never later
+than the first credit.
 
 The line data of each write class is held in RAM (section "Write data in RAM"). Each write class
 keeps a queue of the slots that still wait for data, in request order. ``o_cwd_ready`` (``o_swd_ready``) is high while that queue
@@ -400,7 +401,10 @@ and took about 475 ps of it. With the free registered, that path ends at ``free_
 At full size (``make synth``, eighth run) that endpoint still failed by 3 ps, since the next state
 of the entry stayed on the path. The counter now takes a free as the difference between the free
 vector and its copy of the previous cycle, so the path starts at the entry state flops. A credit
-still leaves at the same cycle as before.
+still leaves at the same cycle as before. With this change we ran ``credits_classes``,
+``corner_credit_cycling``, ``credit_return``, ``random_traffic``, ``smoke_paths``,
+``reset_mid_traffic`` and ``stash_modes`` (13 runs, all passed), and ``make pnr-synth-awl_ingress``
+gave 53,904 cells. The unit was not timed alone after the change.
 
 In both runs the hold check before clock tree synthesis showed -7 ps (TNS -7,633 ps), which the
 credit change does not touch. ``scripts/synth_timing.tcl`` stops at its section of worst paths by
