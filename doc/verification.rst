@@ -98,7 +98,8 @@ makefile that the script writes in ``build/tb/jobs.mk``, so one make jobserver s
 among the simulations and the C++ compiles. The two top-level builds start first, and the runs
 of the full configuration are taken before those of the small one when both can start. It prints one line per test and ends with
 ``N passed, N failed``. A run without its PASSED line, a crash, a time-out or a failed build counts
-as a failure.
+as a failure. A top-level run is stopped after 3,600 s (``RUN_LIMIT``), a backstop behind the
+cycle watchdog of the testbench.
 
 A known failure is listed in ``dv/tests/known_issues.txt`` with its reason. A line names one run
 by the test, seed and configuration of its line in the test list (``victim_tiers_traffic 1
@@ -196,12 +197,14 @@ fault changes, and those at ``-O0``.
   three rows took 11.9 CPU minutes against 74 before.
 - The last ``.ci/run`` of this release ran on a clean clone with an empty HOME and ``JOBS=4``,
   on the 8-core machine shared with two to four layouts and a full-size synthesis (load average
-  12 to 20). Lint, elaboration and ``make test`` took 58.6 minutes and 73.1 CPU minutes (204
-  passed, 1 failed: ``victim_tiers_traffic``, then listed as a known issue and dropped from the
-  list once its fifth phase was added), and the run stopped there. The
-  later steps were then run by hand in the same clone. ``make mutants`` with ``JOBS=4`` took 30.5
-  minutes and 98.9 CPU minutes, and failed only on ``M27``, which survived after its loop moved
-  into ``awl_ingress_pkg`` and is now waived. Its largest rows were ``M23`` (1,239 CPU seconds),
+  12 to 20). Lint, elaboration and ``make test`` took 58.6 minutes and 73.1 CPU minutes, with
+  204 passed and 1 failed, and the run stopped there. The failure was ``victim_tiers_traffic``
+  seed 1 small, which was then listed as a known issue. It has left the known issues since. With
+  the fifth phase both seeds passed (see Victim tiers under traffic), and
+  ``dv/tests/known_issues.txt`` now lists no run. The later steps were then run by hand in the
+  same clone. ``make mutants`` with ``JOBS=4`` took 30.5 minutes and 98.9 CPU minutes, and
+  failed only on ``M27``, which survived after its loop moved into ``awl_ingress_pkg`` and is now
+  waived. Its largest rows were ``M23`` (1,239 CPU seconds),
   ``M33`` (1,128), ``M21`` (830) and ``M22`` (790), so ``M21`` did not repeat its 64 seconds of
   the run alone, for a reason not examined. ``M05`` reused its proof and took 308 CPU seconds.
   ``make formal`` with ``FORMAL_JOBS=2`` passed in 18.5 minutes and 20.8 CPU minutes, and
@@ -248,19 +251,19 @@ Tests
        held and run
    * - ``reset_mid_traffic``
      - small, 2 seeds, full
-     - three resets under random traffic with backpressure, the last in a maintenance walk; an APB
-       read of ``ID`` in the first cycle after each, a read accepted in the cycle after the first RD
-       credit, ``MAINT_STATUS`` clear, then traffic resumes and the quiescent check passes
+     - three resets under random traffic with backpressure, the last in a maintenance walk. After
+       each, an APB read of ``ID`` in the first cycle, a read accepted in the cycle after the first
+       RD credit and ``MAINT_STATUS`` clear. Then traffic resumes and the quiescent check passes
    * - ``random_traffic``, ``random_traffic_full``
-     - small, 4 seeds; full, 2 seeds
+     - small, 4 seeds, and full, 2 seeds
      - one test under two names, so that the full-size seeds can carry a known issue of their
        own. Reads, full and partial writes and stashes over hot sets that hold twice as many lines as
        ways (4 sets small, 8 full) and lines spread over the array (16 small, 512 full), four
        partitions (way mask, quota, no-allocate), backpressure on every channel, AXI reordering,
-       interleaving and jittered latency. Under traffic: way mask, quota, enforcement mode,
-       allocation policy and stash mode changed; clean and invalidate by range and by partition
-       (all four at the small size, two per seed at full size) with ``ARB_WEIGHT`` 0x8224;
-       RRESP and BRESP errors on four lines. Then a phase with 300-cycle reads and 200-cycle
+       interleaving and jittered latency. Under traffic, way mask, quota, enforcement mode,
+       allocation policy and stash mode are changed, and clean and invalidate by range and by
+       partition run (all four at the small size, two per seed at full size) with ``ARB_WEIGHT``
+       0x8224. RRESP and BRESP errors hit four lines. Then a phase with 300-cycle reads and 200-cycle
        writes over fresh lines. The test prints what the ports show of used-up resources (see
        Resource use) and fails unless every tracker and every write-back entry was seen busy and
        a miss was returned for a full set. Quiescent checks after each phase, memory check at
@@ -271,14 +274,14 @@ Tests
    * - ``corner_wb_read_race``
      - small
      - a write and a read miss to one line, in both orders, 0 to 6 cycles apart, with the line
-       uncached, cached clean, or written by the stash port; the read returns the old or the new
+       uncached, cached clean, or written by the stash port. The read returns the old or the new
        data, and a read after the completion returns the new data
    * - ``corner_read_wb_buffer``
      - small
      - reads of a dirty victim and of an invalidated line while their writes sit in the
-       write-back buffer (W held), with 70% response backpressure and a one-cycle B: no AR while
-       the entry holds the line, correct data; a read behind a partial write-around sends no AR
-       before the B
+       write-back buffer (W held), with 70% response backpressure and a one-cycle B. No AR is sent
+       while the entry holds the line, and the data is correct. A read behind a partial
+       write-around sends no AR before the B
    * - ``corner_stash_evict``
      - small
      - full and partial stashes to a line whose dirty eviction is in flight: no completion until the
@@ -287,7 +290,7 @@ Tests
    * - ``corner_mask_shrink``
      - small
      - dirty lines of a partition hit and written while its mask shrinks to half and then to one
-       way; resident lines stay in place, and later misses evict at most the one line in the
+       way. Resident lines stay in place, and later misses evict at most the one line in the
        remaining way
    * - ``corner_same_set_pairs``
      - full
@@ -314,22 +317,22 @@ Tests
    * - ``review_part_full_wb_full``
      - small
      - with every write-back entry held, a partial then a full write to one uncached line in the WB
-       class; the line and memory end with the full write
+       class. The line and memory end with the full write
    * - ``review_poll_wb_line``
      - small
      - readers keep polling a line whose dirty copy waits for its B in the write-back buffer while a
-       write to the line arrives; the write completes while the polling goes on (within 10,000
+       write to the line arrives. The write completes while the polling goes on (within 10,000
        cycles of polling, the length of the test)
    * - ``review_maint_clean_done``
      - small
-     - clean of all lines with W held: ``DONE`` stays clear for 200 polls; when ``DONE`` is seen,
-       every cleaned line is already in the memory image
+     - clean of all lines with W held. ``DONE`` stays clear for 200 polls, and when ``DONE`` is
+       seen, every cleaned line is already in the memory image
    * - ``credits_classes``
      - small
      - every tracker busy and the RD class exhausted while full-line writes still complete and their
-       victims reach memory; misrouted read, write and stash with the check on (ERR, zero data,
-       count, log, interrupt, nothing in memory) and off (served); reserved opcodes on both ports;
-       all credits back at the end
+       victims reach memory. A misrouted read, write and stash with the check on (ERR, zero data,
+       count, log, interrupt, nothing in memory) and off (served), and reserved opcodes on both
+       ports. All credits are back at the end
    * - ``stash_modes``
      - small
      - hit, full-line miss and partial miss in each stash mode with memory writes and hints
@@ -352,43 +355,44 @@ Tests
      - small
      - a full-line write, a partial write, a fifth read and a full-line stash, each returned with
        ``RET_LINE_BUSY`` by the tracker of a no-allocate read whose R is held, while younger reads,
-       writes and stashes of the line keep arriving; the request is returned at least once, no
+       writes and stashes of the line keep arriving. The request is returned at least once, no
        younger operation of the line issues between its return and its replay, and it commits
        within the wake bound below
    * - ``p2_set_sleeper``
      - small
      - every way of a set held by read misses, R held and then slow (60-cycle latency, half of the
-       R cycles stalled); a full-line write, a read, a full-line stash and a read, each returned
+       R cycles stalled). A full-line write, a read, a full-line stash and a read are each returned
        with ``RET_SET_FULL`` while younger read misses, full-line writes and stashes of the set keep
-       arriving; no younger operation allocates a way of the set while it waits, and it commits
+       arriving. No younger operation allocates a way of the set while it waits, and it commits
        within the wake bound below
    * - ``cex_single_reservation``
      - small
-     - the case of the open finding in the protocol model note: two write-back entries wait
-       3,000 cycles for B and two are held; a full-line write W to a no-allocate line B is
+     - the case of the open finding in the protocol model note. Two write-back entries wait
+       3,000 cycles for B and two are held. A full-line write W to a no-allocate line B is
        returned with ``RET_WB_FULL``, a no-allocate read of B waits 2,000 cycles for R, one B is
-       released and W sleeps with ``RET_LINE_BUSY``; a read R with a dirty victim is returned with
+       released and W sleeps with ``RET_LINE_BUSY``. A read R with a dirty victim is returned with
        ``RET_WB_FULL`` while partial writes to its line arrive one per completion (``ARB_WEIGHT``
-       0x11F1, B after 20 cycles); both sleeps must be seen, R may lose at most two returns to
+       0x11F1, B after 20 cycles). Both sleeps must be seen, R may lose at most two returns to
        younger requests that took an entry, and it must be answered before the fill of B
    * - ``stash_mode_accept``
      - small
      - full-line stash misses accepted in one stash mode sleep on the tracker of a no-allocate
-       read of their line while ``CTRL.STASH_MODE`` is changed, for six pairs of modes; allocation,
-       write-through, the later memory read and the hint follow the mode at acceptance
+       read of their line while ``CTRL.STASH_MODE`` is changed, for six pairs of modes.
+       Allocation, write-through, the later memory read and the hint follow the mode at
+       acceptance
    * - ``credit_return``
      - small
-     - eight read hits with every response held: all commit and their RD credits come back before
-       any response is taken; eight full-line write hits with completions held, then eight stash
-       hits with stash completions held: all commit, no WB (ST) credit comes back ahead of its
-       completion, and requests of the other classes complete meanwhile
+     - eight read hits with every response held, which all commit and return their RD credits
+       before any response is taken. Then eight full-line write hits with completions held, and
+       eight stash hits with stash completions held. All commit, no WB (ST) credit comes back
+       ahead of its completion, and requests of the other classes complete meanwhile
    * - ``arb_weights``
      - small
      - read, full-line write and stash hits keep the RD, WB and ST classes waiting, and
-       back-to-back maintenance walks keep the MT class waiting; in the middle of each walk (24
+       back-to-back maintenance walks keep the MT class waiting. In the middle of each walk (24
        cycles left out at each end) the picks of each class are counted from the commit record,
        after one settling walk, over at least 2,000 cycles for each ``ARB_WEIGHT`` of 0x1111,
-       0x2112, 0x0000 (weights of 0 count as 1) and 0x1112; each class must be within 0.04 of its
+       0x2112, 0x0000 (weights of 0 count as 1) and 0x1112. Each class must be within 0.04 of its
        share of the weights, at 0.9 picks per cycle or more
    * - ``perf_read_hits``
      - full
@@ -411,9 +415,9 @@ Tests
      - full
      - clean and invalidate, by range and by partition, each under random traffic on the core,
        stash, hint and AXI ports (24 requests outstanding, 20% backpressure, memory at 100 cycles
-       for reads and 50 for writes with up to 50 more) with the reset weights; the cycles from the
-       command write to the first ``MAINT_STATUS`` read showing ``DONE``, against the bound that
-       the checker computes (see the reference model note, Maintenance bound)
+       for reads and 50 for writes with up to 50 more) with the reset weights. The cycles from the
+       command write to the first ``MAINT_STATUS`` read showing ``DONE`` are held to the bound
+       that the checker computes (see the reference model note, Maintenance bound)
    * - ``part_mode_changes``
      - small, 2 seeds
      - thirteen changes under traffic, none drained: way mask set, shrunk to one way and moved to
@@ -423,10 +427,10 @@ Tests
    * - ``stash_quota_hints``
      - small
      - full-line stash misses to a partition at and over its maximum in way-mask and in quota
-       mode: written through once, no hint, occupancy unchanged; a read sent as soon as each hint
-       arrives hits with the stash data and sends no AR; 2,000 requests with hints run to their
-       end while the hint channel is held, the queue drops and counts, and at most 32 hints come
-       out after the release
+       mode are written through once, with no hint and the occupancy unchanged. A read sent as
+       soon as each hint arrives hits with the stash data and sends no AR. 2,000 requests with
+       hints run to their end while the hint channel is held, the queue drops and counts, and at
+       most 32 hints come out after the release
    * - ``ingress_starvation``
      - small
      - ``ARB_WEIGHT`` 0xFFF1 with reads, full-line writes and stashes that hit on distinct lines,
@@ -437,7 +441,7 @@ Tests
    * - ``maint_bound_urgent``
      - small
      - as ``ingress_starvation``, with back-to-back maintenance walks that keep the MT class
-       waiting as well; the checker holds each walk to the completion bound
+       waiting as well. The checker holds each walk to the completion bound
    * - ``victim_quota``
      - small, full
      - twelve cases, each in a set of its own and with partitions A and B of its own: A fills the
@@ -448,7 +452,7 @@ Tests
    * - ``maint_range_edges``
      - small
      - clean, then invalidate, by a range whose first and last lines have a line of this slice
-       right outside them, with offset bits 5:0 of both range registers nonzero; right after each
+       right outside them, with offset bits 5:0 of both range registers nonzero. Right after each
        start the range registers and ``MAINT_CMD`` are rewritten and a second start is refused.
        Lines at both edges and inside are written back once per command, lines outside are left
        alone, the clean keeps every line and the invalidate drops the range, ``OCC``, ``BUSY``,
@@ -468,10 +472,10 @@ Tests
        and at the end ``OCC`` is at most the half of the ways
    * - ``stash_hit_hints``
      - small
-     - in each stash mode including the reserved mode 3: partial stash hits and full-line stash
-       misses, with ``i_sreq_hint`` set and clear, and a partial miss; hints only in modes 2 and
-       3 and only when asked for, a partial hit merged without memory traffic, allocation in modes
-       1 to 3 and write-through in mode 0
+     - in each stash mode including the reserved mode 3, partial stash hits and full-line stash
+       misses, with ``i_sreq_hint`` set and clear, and a partial miss. The test checks hints only
+       in modes 2 and 3 and only when asked for, a partial hit merged without memory traffic, and
+       allocation in modes 1 to 3 and write-through in mode 0
    * - ``hint_queue_edge``
      - small
      - with the hint channel held and 32 distinct hints queued, a stash hit with a hint, new or equal
@@ -839,7 +843,8 @@ when the bit is still set after ``2 x BANK_Q_DEPTH + 4`` cycles (20). The write'
 its request, and once it has committed its bank write waits behind at most ``BANK_Q_DEPTH``
 commands of two cycles each (interface specification, section "Data banks"). The four cycles
 beyond that cover the buffer read ahead of the bank write, the cycle in which the bit clears and
-one APB access.
+one APB access. In a run on an earlier tree, the first read of ``INJECT`` after the write's
+completion, 2 cycles later, showed the bit clear.
 
 Resource use
 ------------
@@ -1145,15 +1150,32 @@ arms of its ``?:`` are counted, and files without procedural code outside their 
 
 Exclusions are listed in ``dv/coverage_waivers.txt``, one per line with its reason. An entry names
 a file and line range, or a section of the file (``ASSERTIONS``, from the section comment to
-``endmodule``). We exclude the assertion sections, simulation-only checking code, constant
-functions evaluated at elaboration, unreachable defaults and two places where Verilator does not
-count a taken branch. The register unit testbench writes its coverage data as well.
+``endmodule``). The file excludes:
 
-The figures below come from the ``make test`` and ``make coverage`` of a CI run of the current
-tree on a clean clone. An earlier measurement on the same machine gave 44.6 minutes and 3,330 CPU
-seconds for ``make test`` with coverage against 25.1 minutes and 1,830 CPU seconds without, so
-coverage makes ``make test`` about 80% slower, mostly in the C++ compile of the two top-level
-builds.
+- the assertion sections of ``rtl/`` and ``rtl/prim/``, which hold only the fail actions of
+  concurrent assertions,
+- the starvation counter of ``awl_ingress_entry`` and its assertion, simulation-only code under
+  ``ifndef SYNTHESIS``,
+- two function arms that only return (``awl_ingress_pick``, ``awl_tagpipe_keys``), which
+  Verilator 5.052 never counts although they are taken,
+- the saturation of the 32-bit error counters of ``awl_cfg``, which needs 2^32 events,
+- the default arm of a case in ``awl_cfg_maint`` that lists all four values of its 2-bit state
+  type.
+
+The register unit testbench writes its coverage data as well.
+
+One measurement on the shared machine gave 44.6 minutes and 3,330 CPU seconds for ``make test``
+with coverage against 25.1 minutes and 1,830 CPU seconds without, so coverage makes ``make test``
+about 80% slower, mostly in the C++ compile of the two top-level builds.
+
+The table below comes from an early CI run on a clean clone, the run with 168 passed that Status
+names, made before the tests of the audit, the full-size random traffic and the maintenance
+bound check were added. It is kept for its split by unit and does not describe the present tree.
+The later figures are totals only. The CI run of 207.6 CPU minutes (see Run time) gave 98.9% of
+lines (2,174 of 2,198) and 98.9% of branches (706 of 714). The last recorded figure, which the
+README gives, is 98.9% of lines (2,186 of 2,211) and 98.9% of branches (718 of 726), from
+``make coverage`` after ``make test``. This note does not record which run gave it, its split by
+unit or its points not hit.
 
 .. list-table::
    :header-rows: 1
@@ -1219,72 +1241,54 @@ builds.
      - 672
      - 672 (100.0%)
 
-The points not hit, with the condition that a test must reach:
+In the run of the table, three lines were not hit:
 
-- ``awl_ingress_pick``: an entry that waits past the urgency threshold (128 cycles), so the
-  urgent grant is never taken;
-- ``awl_tagpipe_decide``: a return for a data bank queue that is short (``RET_BANK_FULL``),
-  because ingress checks the bank queue room before issue.
+- the urgent grant of ``awl_ingress_pick``, because no test of that tree had an entry wait past
+  the urgency threshold (128 cycles). ``ingress_starvation``, added after that run and passed in
+  the later CI runs, fails unless some read waits past the threshold, and its issue bound holds
+  only with the urgent grant taken, so the grant is reached now. Whether the later coverage runs
+  counted it as hit is not recorded here,
+- a return of ``awl_tagpipe_decide`` for a data bank queue that is short (``RET_BANK_FULL``),
+  which ingress prevents by checking the bank queue room before issue.
 
 Status
 ======
 
-Before the tests of the audit, the maintenance bound check and the full-size random traffic were
-added, every test of ``dv/tests/list.txt`` and every unit testbench configuration ran in one CI run
-of the tree on a clean clone: 168 passed, and ``cex_single_reservation`` failed as a listed known
-issue (finding P3 of the design review). The coverage figures above come from that run.
+These are the runs that this note records, oldest first:
 
-Since then the top-level tests have run by ``dv/run_tests.sh`` without coverage, and no full CI
-run, coverage or unit testbench run has been made:
+- An early CI run on a clean clone, before the tests of the audit, the full-size random traffic
+  and the maintenance bound check were added, had 168 passed and ``cex_single_reservation``
+  failed, then a listed known issue. The coverage table comes from this run.
+- The CI run of 207.6 CPU minutes and the one of 228.7 CPU minutes on the idle machine (see Run
+  time) passed.
+- ``make test`` with ``JOBS=2``, after the top-level builds moved to ``-O1`` without DFG, had 199
+  passed and none failed.
+- The last CI run (see Run time) passed lint and elaboration, and stopped after ``make test``
+  with 204 passed and 1 failed (``victim_tiers_traffic`` seed 1 small). The later steps, run by
+  hand in the same clone, failed only on the mutant ``M27``, which has since been waived.
+  ``make formal`` and ``make coverage`` passed.
+- ``make mutants`` with the options of CI, without coverage, reused 5 rows and gave every other
+  row the status of the table (see Run time). The mutation note records the later run of the
+  moved rows ``M25``, ``M30`` and ``M32``.
 
-- every line of the small configuration: all passed except ``cex_single_reservation``,
-  ``arb_weights`` and ``maint_bound_urgent``, which are listed known issues;
-- at full size, ``reset_mid_traffic``, ``perf_isolation`` and ``maint_bound`` passed, and both
-  seeds of ``random_traffic_full`` failed on the maintenance bound alone (a listed known issue).
-  ``maint_bound`` took 752 s and ``random_traffic_full`` about 185 s of wall time each on a loaded
-  machine, against the 900 s limit of a run.
+``dv/tests/known_issues.txt`` lists no run now.
 
-After ``victim_quota``, ``maint_range_edges``, ``stash_hit_hints``, ``maint_held_way`` and
-``part_commit_atomic`` were added, ``INJECT`` was polled in ``corner_ecc_poison`` and the checker
-took allocations near a table commit against one whole entry, every line of the small
-configuration ran by ``dv/run_tests.sh`` without coverage and with ``TB_CXX_OPT=-O0``: 47 passed
-and none failed. At full size ``victim_quota`` and both seeds of ``random_traffic_full`` ran
-with the same settings and passed (the latter in about 1,810 s each on a loaded machine). The
-other full-size lines and the unit testbenches were not run after these changes. In
-``corner_ecc_poison`` the first read of ``INJECT`` after the write's completion, 2 cycles later,
-showed the bit clear.
+Since the last CI run the RTL has changed in the write-data buffers and the credit count of
+``awl_ingress``, the tracker commit fields of ``awl_mshr`` and the fill flags of
+``awl_data_fill``. The checker took the write's credit rule in full (due only once the write's
+slot is released as well as its completion taken), the model judged every miss without
+allocation in every mode, ``victim_tiers_traffic`` gained its fifth phase and ``in_priority`` its
+last part, and ``quota_set_limit`` and ``part_no_allocation`` were added. No whole CI run,
+``make test`` or ``make coverage`` has been made since. The runs below were made by
+``dv/run_tests.sh`` without coverage, all but the first at the default ``TB_CXX_OPT``.
 
-The fix of ``start_traffic`` in the testbench matters for the older tests too. The call used to
-return before the traffic process had started, so a test that then waited for the traffic to end
-did not wait, and phases meant to run one after the other overlapped. The earlier
-``perf_isolation`` held A to a limit on all outstanding reads that B's reads kept filled, so A sent
-reads only at the start of its phase and none were answered in the window.
-
-The checker then took on the hint queue model, the victim tier check and the credit rule, and
-``hint_queue_edge``, ``in_priority``, ``victim_tiers_traffic`` and ``trk_commit_load`` were added.
-Every line of the small configuration, the new ones included, ran by ``dv/run_tests.sh`` without
-coverage and with ``TB_CXX_OPT=-O0`` (``in_priority`` again after its second half was added): 51
-passed and none failed, among them the four seeds of ``random_traffic``. The tier check took 3,385
-and 3,256 victims in the two seeds of ``victim_tiers_traffic`` and skipped 29 and 38, and between
-1,516 and 1,891 in each seed of ``random_traffic``. At full size ``trk_commit_load``,
-``smoke_paths``, ``reset_first_cycle``, ``reset_mid_traffic``, ``corner_set_all_held``,
-``corner_same_set_pairs``, ``corner_fill_interleave`` and ``victim_quota`` ran the same way and
-passed. ``random_traffic_full``, ``maint_bound``, the performance tests, the unit testbenches and
-the netlist test were not run after these changes.
-
-``quota_set_limit`` was then added and ran by ``dv/run_tests.sh`` without coverage, at the small
-and the full size, and passed at both. The tier check took 24 and 90 victims, 10 and 34 of them
-from a requester at its maximum, and skipped none. In the held case the second miss sent its AR 15
-cycles after the last R beat of the first fill at both sizes. In a copy of the test that put A in
-way-mask mode instead of quota mode, each of the three cases failed on its own checks: lines of B
-written back, A's repeated reads served from the cache, and the second miss sending its AR while
-the way was held. No other test was run after this one was added.
-
-The checker then took the write's credit rule in full (due only once the write's slot is
-released as well as its completion taken), the model judged every miss without allocation in
-every mode, ``in_priority`` gained its last part, and ``part_no_allocation`` was added. These runs
-were made by ``dv/run_tests.sh`` without coverage, at the default ``TB_CXX_OPT``:
-
+- ``quota_set_limit`` was first run alone at the small and the full size and passed at both.
+  The tier check took 24 and 90 victims, 10 and 34 of them from a requester at its maximum, and
+  skipped none. In the held case the second miss sent its AR 15 cycles after the last R beat of
+  the first fill at both sizes. In a copy of the test that put A in way-mask mode instead of
+  quota mode, each of the three cases failed on its own checks: lines of B written back, A's
+  repeated reads served from the cache, and the second miss sending its AR while the way was
+  held.
 - Before the checker change, on the RTL before the change to how ``awl_ingress`` counts freed
   entries, ``victim_tiers_traffic`` (two seeds), ``trk_commit_load`` (small and full),
   ``data_slot_enables`` and ``data_fill_order`` passed. ``in_priority`` failed, because the
