@@ -80,12 +80,11 @@ that a unit drawn later takes exactly its share.
      - 2
      - 2
 
-A unit's rows are drawn in the landing in which its own tests first pass. ``awl_tagpipe``,
-``awl_mshr``, ``awl_data`` and ``awl_cfg`` have unit testbenches, and their rows were drawn with
-the whole testbench as their test. ``awl_ingress``, ``awl_part``, ``awl_stash`` and ``awl_axi``
-have no testbench of their own, so their own tests are top-level tests, and their rows were drawn
-with a short list of them, all of the small configuration, so that a row needs one top-level
-build.
+A unit's rows are drawn when its own tests first pass. ``awl_tagpipe``, ``awl_mshr``, ``awl_data``
+and ``awl_cfg`` have unit testbenches, and their rows were drawn with the whole testbench as their
+test. ``awl_ingress``, ``awl_part``, ``awl_stash`` and ``awl_axi`` have no testbench of their own,
+so their own tests are top-level tests, and their rows were drawn with a short list of them, all of
+the small configuration, so that a row needs one top-level build.
 
 We then ran every killed row against each test of its list, or each configuration of its
 testbench, and gave it the cheapest one that killed it. Most rows are killed by the smallest
@@ -144,9 +143,11 @@ The split of ``awl_ingress`` into sub-modules, the split of ``awl_tagpipe_decide
 one reservation per waiter and the move of the data buffers into two-port RAM left eleven rows on
 other lines (``M01``, ``M02``, ``M05``, ``M06``, ``M12``, ``M13``, ``M15``, ``M16``, ``M25``,
 ``M27`` and ``M30``). The loop of ``M27`` was part of the function ``index_of``, which
-``awl_ingress_accept`` and ``awl_ingress_answer`` now each hold, and the row points at the copy
-in ``awl_ingress_accept``, because that copy serves most of the uses of the original. Three rows
-lost their lines:
+``awl_ingress_accept`` and ``awl_ingress_answer`` then each held, and the row pointed at the copy
+in ``awl_ingress_accept``, because that copy served most of the uses of the original. The
+function has since moved into a class of ``rtl/awl_ingress_pkg.sv``, whose one copy both modules
+call, and the row now points there (see the waiver of ``M27`` under Running). Three rows lost
+their lines:
 
 * ``M11`` (``awl_data``, control), because the bank now takes fill writes through its RAM port
   arbiter and ``o_fill_ok`` is computed from its grant,
@@ -177,13 +178,13 @@ their tests. The results are:
   write-back entries, so the mutant cannot change an output. The script's eqy set-up, run on it
   alone, proved 1,232 of its 1,236 partitions and failed on the four that are bits 32 to 35 of
   ``core_same`` itself, because eqy matches that net by name and cuts the design there. The row
-  stays ``survived`` until a proof with ``core_same`` left unmatched (``EQY_SETUP``) passes.
+  is ``survived`` and waived for that reason, one of the two waivers allowed. No proof with
+  ``core_same`` left unmatched (``EQY_SETUP``) has been run.
 
 The other 16 live rows were not run again. Their files were unchanged or their lines held the
 same text, and they keep the results of their last run. The merge of the reservation rank then
-moved the line of ``M25`` by one (184 to 185), and that row was not run at its new line. It also
-changed ``awl_tagpipe.sv``, so the recorded proof of ``M05`` no longer matches the file and the
-next ``make mutants`` proves it again.
+moved the line of ``M25`` by one (184 to 185), and it also changed ``awl_tagpipe.sv``. ``M05``
+was proved again on the later sources (see Run cost).
 
 The move of the tracker reader lists into a payload RAM moved ``M07`` and ``M10`` in
 ``awl_mshr_trk.sv`` (lines 211 and 268 to 227 and 284) and took the line of ``M09`` (``awl_mshr``,
@@ -213,10 +214,20 @@ scripts/mutants.py run --rows M01 M02 M03 M04 M05 M06 --jobs 1 --skip-baseline``
 ``M04`` were killed by the tests they name. The copy of ``M05`` passed all 78 tests of
 ``unit/tagpipe``, and its equivalence proof on the changed ``awl_tagpipe.sv`` was stopped after
 13 minutes on a loaded machine, with 484 of its 2,584 partitions proved and none failed, to leave
-the cores to the formal proofs. ``M05`` therefore keeps the proof recorded for the earlier
-``awl_tagpipe.sv``, whose digest no longer matches, so the next ``make mutants`` proves it again.
-The run was stopped with it, before ``M06``, which was then run alone with ``--rows M06`` and
-killed by ``unit/tagpipe/formal_size``.
+the cores to the formal proofs. The run was stopped with it, before ``M06``, which was then run
+alone with ``--rows M06`` and killed by ``unit/tagpipe/formal_size``. ``M05`` was proved
+equivalent again later, in the run of Run cost that recorded the digests of the table, and the
+digest in its note matches the present sources, so ``make mutants`` with ``--reuse-proofs`` keeps
+its status without a proof.
+
+Counting a freed ingress entry from the free vector, and the removal of the free count port of
+the ingress entries, moved ``M25`` to line 184 of ``awl_ingress.sv``, ``M30`` to line 63 of
+``awl_ingress_credit.sv`` and ``M32`` to line 150 of ``awl_ingress_entry.sv``. We ran
+``python3 scripts/mutants.py run --rows M25 M30 M32 --skip-baseline --jobs 2``, and all three
+were killed again, ``M25`` and ``M30`` by ``credits_classes`` (seed 1, small) and ``M32`` by
+``p1_line_sleeper`` (seed 1, small). The run took 16.1 CPU minutes and 8.8 minutes. It ran no
+baseline. ``credits_classes`` passed on this RTL in the runs of the top-level test plan
+(Status), and ``p1_line_sleeper`` has not been run on it without a fault.
 
 Running
 =======
