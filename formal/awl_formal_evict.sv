@@ -276,7 +276,7 @@ module awl_formal_evict
 
   // HISTORY INVARIANTS
   // The history agrees with the pipeline in P1 to P5, and the issue rule holds between every two
-  // operations in it that were issued within four cycles of each other.
+  // operations in it that were issued at most three cycles apart.
   logic                                  history_kept;
   logic                                  history_distinct;
   pipe_op_t [STAGES-1:0]                 stage_op;

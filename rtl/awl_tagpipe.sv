@@ -336,7 +336,7 @@ module awl_tagpipe
   assign win_state[HIST-1:1] = win_state_r;
 
   // Set compares for the window are made a cycle early, against the operations that will be in
-  // P4 to P7 when this one reaches P3.
+  // P4 to P6 when this one reaches P3.
   assign p2_eq[0] = p3_valid_r && (p3_set_r == p2_set_r);
   for (genvar k = 1; k < HIST; k++) begin : g_eq
     assign p2_eq[k] = win_valid_r[k-1] && (win_set_r[k-1] == p2_set_r);
