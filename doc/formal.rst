@@ -89,6 +89,10 @@ Properties
      - a commit that evicts a dirty line allocates a write-back entry for that line and reads the
        line into the entry's store
    * - ``evict``
+     - ``a_wb_clean_written``
+     - a clean that keeps its line (a ``WB_CLEAN`` write-back without ``evict``) names a valid
+       dirty way, reads it into the store of its entry and gives the entry that way's line
+   * - ``evict``
      - ``a_wb_install_evicts``
      - a line is installed over a dirty line only by a commit that evicts it
    * - ``evict``
@@ -106,13 +110,19 @@ Properties
      - the first of two reads that meet in one set is answered within ``RSP_BOUND`` cycles of its
        acceptance
 
-Together the ``evict`` and ``wb`` assertions say that no write-back is lost or duplicated. A dirty
-line leaves the cache only into a write-back entry of its own line, every AW is owed by such an
-entry and carries its line, the W burst that follows carries that entry's data, and an entry is
-freed only after one W burst and its B. The shadow of the tag array in the checker holds, for
-every set and way, whether the way is valid, its line and whether it is dirty. A parity repair
-drops a way without a write-back, which the interface specification allows and logs, so it is not
-counted as a loss.
+Together the ``evict`` and ``wb`` assertions say that no dirty line is lost. A dirty line leaves
+the cache, or is made clean in place by a clean, only with a write-back entry of its own line.
+Every AW is owed by such an entry and carries its line, the W burst that follows carries that
+entry's data, and an entry is freed only after one W burst and its B. The shadow of the tag array
+in the checker holds, for every set and way, whether the way is valid, its line and whether it is
+dirty. A clean clears the dirty bit of its way in the shadow, and ``a_wb_clean_written`` is what
+makes that step sound. A parity repair drops a way without a write-back, which the interface
+specification allows and logs, so it is not counted as a loss.
+
+On the side of duplicates, the ``wb`` assertions prove that an entry sends one AW, one W burst
+and gets one B for each allocation, and ``a_wb_clean_written`` that a clean writes back only a
+dirty line. No proved assertion keeps a victim write-back (``WB_VICTIM``) to dirty lines, so a
+write-back of a clean victim would not be caught by the proofs.
 
 One tracker per line
 ====================
@@ -226,8 +236,8 @@ record, initialization and kill bits, ``evict_p4`` the three P4 invariants, ``ev
 entries, and ``evict_kill`` the three kill invariants. Each of the tasks ``evict_history``,
 ``evict_stored``, ``evict_p1``, ``evict_p2``, ``evict_p3``, ``evict_p4``, ``evict_p56``,
 ``evict_match``, ``evict_kill``, ``evict_trk_way`` and ``evict_trk_seen`` proves one group by
-k-induction, and ``evict`` proves the three properties. Every one of these tasks assumes that all
-groups held in every earlier cycle. This is sound because together the tasks prove each group in
+k-induction, and ``evict`` proves the four ``evict`` assertions of the checker. Every one of
+these tasks assumes that all groups held in every earlier cycle. This is sound because together the tasks prove each group in
 each cycle from the groups in the cycles before it, so by induction over time every group holds in
 every reachable state. With an earlier and slightly weaker set of these invariants, one task with every group
 asserted had not finished after 15 minutes with yices or 10 minutes with bitwuzla at an induction
@@ -599,6 +609,16 @@ both are caught by the induction step of length 2:
 Both faults were put into a copy again after the invariants were redone for the one-row write
 buffers and the compact window entries, and each failed its task on the same assertion in the
 induction step.
+
+Two faults on the write-back line of a maintenance operation in ``awl_tagpipe_decide`` were then
+tried against ``evict``, each in a copy:
+
+- every maintenance write-back takes the tag of the next way (``fwd_row[WAY_W'(target + 1'b1)]``
+  in place of ``fwd_row[target]``): ``evict`` fails on ``a_wb_evict_written`` in the induction
+  step, through the invalidates, with or without ``a_wb_clean_written``
+- only a clean takes the tag of the next way (the same index when ``is_clean``): ``evict`` passed
+  without ``a_wb_clean_written``, because the shadow cleared the dirty bit of any clean, and fails
+  on ``a_wb_clean_written`` in the induction step with it
 
 A third fault, which raised the release of write-back entry 1 in ``ENTRY_ISSUED`` without its B,
 left ``wb`` passing. It changes only ``o_release`` and ``o_evt_free``, which no write-back

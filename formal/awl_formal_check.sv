@@ -126,6 +126,7 @@ module awl_formal_check
   // PROPERTY TERMS
   logic                    evict_dirty;
   logic                    evict_written;
+  logic                    clean_written;
   logic                    install_on_dirty;
   logic                    live_hit;
   logic                    hit_found;
@@ -152,6 +153,10 @@ module awl_formal_check
   assign evict_dirty = live && i_commit.evict && old_valid && old_dirty;
   assign evict_written = i_commit.wb_alloc && i_commit.bank_rd_wb && (i_commit.wb_line == old_line);
   assign install_on_dirty = install && old_valid && old_dirty;
+
+  // A clean clears the dirty bit of its cell, so it must read that dirty line into its entry.
+  assign clean_written = old_valid && old_dirty && i_commit.bank_rd_wb &&
+      (i_commit.wb_line == old_line);
   assign live_hit = live && i_commit.hit;
   assign hit_found = old_valid && (old_line == i_commit.op.line);
 
@@ -381,6 +386,7 @@ module awl_formal_check
 `endif
 `ifdef AWL_FORMAL_WB_EVICT
       a_wb_evict_written : assert (!evict_dirty || evict_written);
+      a_wb_clean_written : assert (!clean_only || clean_written);
       a_wb_install_evicts : assert (!install_on_dirty || i_commit.evict);
       a_wb_hit_found : assert (!live_hit || hit_found);
 `endif
@@ -416,6 +422,19 @@ module awl_formal_check
         old_line,
         i_commit.set,
         i_commit.way
+    );
+
+  property p_wb_clean_written;
+    @(posedge i_clk) disable iff (!i_rst_n) clean_only |-> clean_written;
+  endproperty
+  assert property (p_wb_clean_written)
+  else
+    $error(
+        "awl_formal_check: clean of set %0d way %0d wrote line %h, the way holds %h",
+        i_commit.set,
+        i_commit.way,
+        i_commit.wb_line,
+        old_line
     );
 
   property p_wb_install_evicts;
