@@ -93,6 +93,10 @@ Properties
      - a clean that keeps its line (a ``WB_CLEAN`` write-back without ``evict``) names a valid
        dirty way, reads it into the store of its entry and gives the entry that way's line
    * - ``evict``
+     - ``a_wb_evict_dirty``
+     - a victim write-back (``WB_VICTIM``), or a ``WB_CLEAN`` write-back with ``evict`` (an
+       invalidate), is taken only by a commit that evicts a dirty line, and it is that line's
+   * - ``evict``
      - ``a_wb_install_evicts``
      - a line is installed over a dirty line only by a commit that evicts it
    * - ``evict``
@@ -119,10 +123,10 @@ dirty. A clean clears the dirty bit of its way in the shadow, and ``a_wb_clean_w
 makes that step sound. A parity repair drops a way without a write-back, which the interface
 specification allows and logs, so it is not counted as a loss.
 
-On the side of duplicates, the ``wb`` assertions prove that an entry sends one AW, one W burst
-and gets one B for each allocation, and ``a_wb_clean_written`` that a clean writes back only a
-dirty line. No proved assertion keeps a victim write-back (``WB_VICTIM``) to dirty lines, so a
-write-back of a clean victim would not be caught by the proofs.
+No write-back is duplicated either. The ``wb`` assertions prove that an entry sends one AW, one
+W burst and gets one B for each allocation, and ``a_wb_clean_written`` and ``a_wb_evict_dirty``
+that a write-back taken from the cache (a clean, an invalidate or a victim) carries a line that
+was dirty, so a clean line is never written back.
 
 One tracker per line
 ====================
@@ -236,7 +240,7 @@ record, initialization and kill bits, ``evict_p4`` the three P4 invariants, ``ev
 entries, and ``evict_kill`` the three kill invariants. Each of the tasks ``evict_history``,
 ``evict_stored``, ``evict_p1``, ``evict_p2``, ``evict_p3``, ``evict_p4``, ``evict_p56``,
 ``evict_match``, ``evict_kill``, ``evict_trk_way`` and ``evict_trk_seen`` proves one group by
-k-induction, and ``evict`` proves the four ``evict`` assertions of the checker. Every one of
+k-induction, and ``evict`` proves the five ``evict`` assertions of the checker. Every one of
 these tasks assumes that all groups held in every earlier cycle. This is sound because together the tasks prove each group in
 each cycle from the groups in the cycles before it, so by induction over time every group holds in
 every reachable state. With an earlier and slightly weaker set of these invariants, one task with every group
@@ -610,8 +614,8 @@ Both faults were put into a copy again after the invariants were redone for the 
 buffers and the compact window entries, and each failed its task on the same assertion in the
 induction step.
 
-Two faults on the write-back line of a maintenance operation in ``awl_tagpipe_decide`` were then
-tried against ``evict``, each in a copy:
+Three more faults in ``awl_tagpipe_decide``, on the write-backs that a commit takes, were tried
+against ``evict``, each in a copy:
 
 - every maintenance write-back takes the tag of the next way (``fwd_row[WAY_W'(target + 1'b1)]``
   in place of ``fwd_row[target]``): ``evict`` fails on ``a_wb_evict_written`` in the induction
@@ -619,6 +623,8 @@ tried against ``evict``, each in a copy:
 - only a clean takes the tag of the next way (the same index when ``is_clean``): ``evict`` passed
   without ``a_wb_clean_written``, because the shadow cleared the dirty bit of any clean, and fails
   on ``a_wb_clean_written`` in the induction step with it
+- every valid victim takes a write-back, dirty or not (``victim_dirty = alloc && good[victim]``):
+  ``evict`` passed without ``a_wb_evict_dirty`` and fails on it in the induction step
 
 A third fault, which raised the release of write-back entry 1 in ``ENTRY_ISSUED`` without its B,
 left ``wb`` passing. It changes only ``o_release`` and ``o_evt_free``, which no write-back

@@ -127,6 +127,7 @@ module awl_formal_check
   logic                    evict_dirty;
   logic                    evict_written;
   logic                    clean_written;
+  logic                    evict_wb;
   logic                    install_on_dirty;
   logic                    live_hit;
   logic                    hit_found;
@@ -153,12 +154,16 @@ module awl_formal_check
   assign evict_dirty = live && i_commit.evict && old_valid && old_dirty;
   assign evict_written = i_commit.wb_alloc && i_commit.bank_rd_wb && (i_commit.wb_line == old_line);
   assign install_on_dirty = install && old_valid && old_dirty;
+  assign live_hit = live && i_commit.hit;
+  assign hit_found = old_valid && (old_line == i_commit.op.line);
 
   // A clean clears the dirty bit of its cell, so it must read that dirty line into its entry.
   assign clean_written = old_valid && old_dirty && i_commit.bank_rd_wb &&
       (i_commit.wb_line == old_line);
-  assign live_hit = live && i_commit.hit;
-  assign hit_found = old_valid && (old_line == i_commit.op.line);
+
+  // A victim or invalidate write-back carries an evicted dirty line, never a clean one.
+  assign evict_wb = live && i_commit.wb_alloc && ((i_commit.wb_kind == WB_VICTIM) ||
+                                                  ((i_commit.wb_kind == WB_CLEAN) && i_commit.evict));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -387,6 +392,7 @@ module awl_formal_check
 `ifdef AWL_FORMAL_WB_EVICT
       a_wb_evict_written : assert (!evict_dirty || evict_written);
       a_wb_clean_written : assert (!clean_only || clean_written);
+      a_wb_evict_dirty : assert (!evict_wb || (evict_dirty && evict_written));
       a_wb_install_evicts : assert (!install_on_dirty || i_commit.evict);
       a_wb_hit_found : assert (!live_hit || hit_found);
 `endif
@@ -435,6 +441,18 @@ module awl_formal_check
         i_commit.way,
         i_commit.wb_line,
         old_line
+    );
+
+  property p_wb_evict_dirty;
+    @(posedge i_clk) disable iff (!i_rst_n) evict_wb |-> (evict_dirty && evict_written);
+  endproperty
+  assert property (p_wb_evict_dirty)
+  else
+    $error(
+        "awl_formal_check: write-back of line %h without a dirty eviction of set %0d way %0d",
+        i_commit.wb_line,
+        i_commit.set,
+        i_commit.way
     );
 
   property p_wb_install_evicts;
