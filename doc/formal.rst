@@ -345,7 +345,10 @@ solver reaches on the whole slice:
 - every ready is high and every response is OKAY
 - the memory offers R exactly ``R_LAT = 2`` cycles after AR and B exactly ``B_LAT = 2`` cycles
   after the last W beat, bursts of different IDs in any order
-- the slice has ``WB_ENTRIES = 2`` and two read, two write and one stash credit
+- the slice has ``WB_ENTRIES = 2`` and two read, two write and one stash credit. The interface
+  specification allows 4 to 16 write-back entries, so these tasks run the slice below its
+  specified range, to keep the state space small. Nothing here shows that the results carry
+  over to four or more entries.
 - only a request accepted by cycle ``WATCH_BY = 5`` is watched, counting the first cycle out of
   reset as cycle 0
 
@@ -492,7 +495,7 @@ FORMAL_TASKS="progress progress_reach progress_meet progress_meet_merge" FORMAL_
 ``RSP_BOUND = 26`` at depth 33 for both meeting tasks and a load average between 30 and 40, passed
 in 28 min 41 s, and there its tasks used 10 min 26 s, 12 min 48 s, 11 min 7 s and 13 min 17 s of
 CPU time in that order. Each meeting task costs about as much as ``progress``, so the whole
-target with its ten tasks can be expected to take longer than five minutes on 8 cores.
+target with its 21 tasks can be expected to take longer than five minutes on 8 cores.
 
 The eviction tasks were added later and timed separately. ``make formal FORMAL_TASKS="trk
 trk_cover evict evict_history evict_stored evict_p1 evict_p2 evict_p3 evict_p4 evict_p56
@@ -574,8 +577,7 @@ the same results as before, in 19 min 56 s of wall time and 12.7 CPU minutes.
 
 In the two CI runs of this release, ``make formal`` ran all 21 tasks with ``FORMAL_JOBS=8`` on
 the 8-core machine and passed in 192 seconds (20.2 CPU minutes, load average near 6) and in 248
-seconds (22.7 CPU minutes, machine otherwise idle), so the target meets its ten minutes on 8
-cores. On 2 cores it would take at least ten
+seconds (22.7 CPU minutes, machine otherwise idle). On 2 cores it would take at least ten
 minutes.
 
 An induction length of ``k`` means that the assertions holding in ``k`` consecutive states imply
@@ -614,17 +616,28 @@ Both faults were put into a copy again after the invariants were redone for the 
 buffers and the compact window entries, and each failed its task on the same assertion in the
 induction step.
 
-Three more faults in ``awl_tagpipe_decide``, on the write-backs that a commit takes, were tried
-against ``evict``, each in a copy:
+With ``a_wb_clean_written`` and ``a_wb_evict_dirty`` in the checker, ``make formal
+FORMAL_TASKS="evict wb wb_cover" FORMAL_JOBS=2`` passed: ``evict`` was proved by k-induction at
+length 2 (80 s of wall time, 37 s of process time), ``wb`` was proved (54 s), and ``wb_cover``
+reached ``c_b_received`` in step 11 and ``c_entry_reused`` in step 13 (96 s). The other eviction
+tasks do not read the two assertions and were not run again.
 
+Three more faults in ``awl_tagpipe_decide``, on the write-backs that a commit takes, were tried
+against ``evict`` with ``make formal FORMAL_TASKS=evict FORMAL_JOBS=1``, each in a copy of the
+tree with ``a_wb_clean_written`` and ``a_wb_evict_dirty`` in the checker. In each case sby ended
+with ``UNKNOWN``: the base case of two cycles passed and the induction step failed on the
+assertion named below. The catch therefore rests on the induction step with the invariant groups
+assumed, not on a trace from reset.
+
+- a clean takes a wrong tag (the low tag bit inverted when ``is_clean``): fails on
+  ``a_wb_clean_written``. A fault of the same kind, the tag of the next way for cleans only,
+  passed ``evict`` before ``a_wb_clean_written`` was added, because the shadow cleared the dirty
+  bit of any clean. Simulation caught it in ``maint_range_edges``.
 - every maintenance write-back takes the tag of the next way (``fwd_row[WAY_W'(target + 1'b1)]``
-  in place of ``fwd_row[target]``): ``evict`` fails on ``a_wb_evict_written`` in the induction
-  step, through the invalidates, with or without ``a_wb_clean_written``
-- only a clean takes the tag of the next way (the same index when ``is_clean``): ``evict`` passed
-  without ``a_wb_clean_written``, because the shadow cleared the dirty bit of any clean, and fails
-  on ``a_wb_clean_written`` in the induction step with it
+  in place of ``fwd_row[target]``): fails on ``a_wb_clean_written``
 - every valid victim takes a write-back, dirty or not (``victim_dirty = alloc && good[victim]``):
-  ``evict`` passed without ``a_wb_evict_dirty`` and fails on it in the induction step
+  fails on ``a_wb_evict_dirty``. The same fault passed ``evict`` before ``a_wb_evict_dirty``
+  was added.
 
 A third fault, which raised the release of write-back entry 1 in ``ENTRY_ISSUED`` without its B,
 left ``wb`` passing. It changes only ``o_release`` and ``o_evt_free``, which no write-back
@@ -666,9 +679,8 @@ and with ``TB_CXX_OPT=-O0``. All nine passed and no assertion fired.
 
 After adding ``p_search_finds_line`` and ``p_search_finds_ways`` to ``awl_tagpipe`` we ran
 ``dv/unit/tagpipe/run.sh`` in the ``small`` and ``formal_size`` configurations (seed 1, without
-coverage). All 48 tests passed and neither assertion fired. The last CI run then ran every test of
-the list, at both sizes, and every unit testbench with all of these assertions, and all 199
-passed.
+coverage). All 48 tests passed and neither assertion fired. A later CI run ran every test of the list, at both sizes, and every unit testbench with all of
+these assertions, and all 199 passed.
 
 Not proved
 ==========
