@@ -679,8 +679,8 @@ and with ``TB_CXX_OPT=-O0``. All nine passed and no assertion fired.
 
 After adding ``p_search_finds_line`` and ``p_search_finds_ways`` to ``awl_tagpipe`` we ran
 ``dv/unit/tagpipe/run.sh`` in the ``small`` and ``formal_size`` configurations (seed 1, without
-coverage). All 48 tests passed and neither assertion fired. A later CI run ran every test of the list, at both sizes, and every unit testbench with all of
-these assertions, and all 199 passed.
+coverage). All 48 tests passed and neither assertion fired. A later ``make test`` with ``JOBS=2`` ran every test of the list, at both sizes, and every unit
+testbench with all of these assertions, and all 199 passed.
 
 Not proved
 ==========
