@@ -620,7 +620,10 @@ With ``a_wb_clean_written`` and ``a_wb_evict_dirty`` in the checker, ``make form
 FORMAL_TASKS="evict wb wb_cover" FORMAL_JOBS=2`` passed: ``evict`` was proved by k-induction at
 length 2 (80 s of wall time, 37 s of process time), ``wb`` was proved (54 s), and ``wb_cover``
 reached ``c_b_received`` in step 11 and ``c_entry_reused`` in step 13 (96 s). The other eviction
-tasks do not read the two assertions and were not run again.
+tasks do not read the two assertions and were not run again. In simulation, where the checker
+asserts them as ``p_wb_clean_written`` and ``p_wb_evict_dirty``, ``COVERAGE=0 JOBS=2 bash
+dv/run_tests.sh smoke_paths maint_range_edges review_maint_clean_done maint_held_way
+random_traffic`` passed its 9 runs.
 
 Three more faults in ``awl_tagpipe_decide``, on the write-backs that a commit takes, were tried
 against ``evict`` with ``make formal FORMAL_TASKS=evict FORMAL_JOBS=1``, each in a copy of the
