@@ -89,6 +89,14 @@ Properties
      - a commit that evicts a dirty line allocates a write-back entry for that line and reads the
        line into the entry's store
    * - ``evict``
+     - ``a_wb_clean_written``
+     - a clean that keeps its line (a ``WB_CLEAN`` write-back without ``evict``) names a valid
+       dirty way, reads it into the store of its entry and gives the entry that way's line
+   * - ``evict``
+     - ``a_wb_evict_dirty``
+     - a victim write-back (``WB_VICTIM``), or a ``WB_CLEAN`` write-back with ``evict`` (an
+       invalidate), is taken only by a commit that evicts a dirty line, and it is that line's
+   * - ``evict``
      - ``a_wb_install_evicts``
      - a line is installed over a dirty line only by a commit that evicts it
    * - ``evict``
@@ -106,13 +114,19 @@ Properties
      - the first of two reads that meet in one set is answered within ``RSP_BOUND`` cycles of its
        acceptance
 
-Together the ``evict`` and ``wb`` assertions say that no write-back is lost or duplicated. A dirty
-line leaves the cache only into a write-back entry of its own line, every AW is owed by such an
-entry and carries its line, the W burst that follows carries that entry's data, and an entry is
-freed only after one W burst and its B. The shadow of the tag array in the checker holds, for
-every set and way, whether the way is valid, its line and whether it is dirty. A parity repair
-drops a way without a write-back, which the interface specification allows and logs, so it is not
-counted as a loss.
+Together the ``evict`` and ``wb`` assertions say that no dirty line is lost. A dirty line leaves
+the cache, or is made clean in place by a clean, only with a write-back entry of its own line.
+Every AW is owed by such an entry and carries its line, the W burst that follows carries that
+entry's data, and an entry is freed only after one W burst and its B. The shadow of the tag array
+in the checker holds, for every set and way, whether the way is valid, its line and whether it is
+dirty. A clean clears the dirty bit of its way in the shadow, and ``a_wb_clean_written`` is what
+makes that step sound. A parity repair drops a way without a write-back, which the interface
+specification allows and logs, so it is not counted as a loss.
+
+No write-back is duplicated either. The ``wb`` assertions prove that an entry sends one AW, one
+W burst and gets one B for each allocation, and ``a_wb_clean_written`` and ``a_wb_evict_dirty``
+that a write-back taken from the cache (a clean, an invalidate or a victim) carries a line that
+was dirty, so a clean line is never written back.
 
 One tracker per line
 ====================
@@ -226,8 +240,8 @@ record, initialization and kill bits, ``evict_p4`` the three P4 invariants, ``ev
 entries, and ``evict_kill`` the three kill invariants. Each of the tasks ``evict_history``,
 ``evict_stored``, ``evict_p1``, ``evict_p2``, ``evict_p3``, ``evict_p4``, ``evict_p56``,
 ``evict_match``, ``evict_kill``, ``evict_trk_way`` and ``evict_trk_seen`` proves one group by
-k-induction, and ``evict`` proves the three properties. Every one of these tasks assumes that all
-groups held in every earlier cycle. This is sound because together the tasks prove each group in
+k-induction, and ``evict`` proves the five ``evict`` assertions of the checker. Every one of
+these tasks assumes that all groups held in every earlier cycle. This is sound because together the tasks prove each group in
 each cycle from the groups in the cycles before it, so by induction over time every group holds in
 every reachable state. With an earlier and slightly weaker set of these invariants, one task with every group
 asserted had not finished after 15 minutes with yices or 10 minutes with bitwuzla at an induction
@@ -331,7 +345,10 @@ solver reaches on the whole slice:
 - every ready is high and every response is OKAY
 - the memory offers R exactly ``R_LAT = 2`` cycles after AR and B exactly ``B_LAT = 2`` cycles
   after the last W beat, bursts of different IDs in any order
-- the slice has ``WB_ENTRIES = 2`` and two read, two write and one stash credit
+- the slice has ``WB_ENTRIES = 2`` and two read, two write and one stash credit. The interface
+  specification allows 4 to 16 write-back entries, so these tasks run the slice below its
+  specified range, to keep the state space small. Nothing here shows that the results carry
+  over to four or more entries.
 - only a request accepted by cycle ``WATCH_BY = 5`` is watched, counting the first cycle out of
   reset as cycle 0
 
@@ -478,7 +495,7 @@ FORMAL_TASKS="progress progress_reach progress_meet progress_meet_merge" FORMAL_
 ``RSP_BOUND = 26`` at depth 33 for both meeting tasks and a load average between 30 and 40, passed
 in 28 min 41 s, and there its tasks used 10 min 26 s, 12 min 48 s, 11 min 7 s and 13 min 17 s of
 CPU time in that order. Each meeting task costs about as much as ``progress``, so the whole
-target with its ten tasks can be expected to take longer than five minutes on 8 cores.
+target with its 21 tasks can be expected to take longer than five minutes on 8 cores.
 
 The eviction tasks were added later and timed separately. ``make formal FORMAL_TASKS="trk
 trk_cover evict evict_history evict_stored evict_p1 evict_p2 evict_p3 evict_p4 evict_p56
@@ -560,8 +577,7 @@ the same results as before, in 19 min 56 s of wall time and 12.7 CPU minutes.
 
 In the two CI runs of this release, ``make formal`` ran all 21 tasks with ``FORMAL_JOBS=8`` on
 the 8-core machine and passed in 192 seconds (20.2 CPU minutes, load average near 6) and in 248
-seconds (22.7 CPU minutes, machine otherwise idle), so the target meets its ten minutes on 8
-cores. On 2 cores it would take at least ten
+seconds (22.7 CPU minutes, machine otherwise idle). On 2 cores it would take at least ten
 minutes.
 
 An induction length of ``k`` means that the assertions holding in ``k`` consecutive states imply
@@ -599,6 +615,32 @@ both are caught by the induction step of length 2:
 Both faults were put into a copy again after the invariants were redone for the one-row write
 buffers and the compact window entries, and each failed its task on the same assertion in the
 induction step.
+
+With ``a_wb_clean_written`` and ``a_wb_evict_dirty`` in the checker, ``make formal
+FORMAL_TASKS="evict wb wb_cover" FORMAL_JOBS=2`` passed: ``evict`` was proved by k-induction at
+length 2 (80 s of wall time, 37 s of process time), ``wb`` was proved (54 s), and ``wb_cover``
+reached ``c_b_received`` in step 11 and ``c_entry_reused`` in step 13 (96 s). The other eviction
+tasks do not read the two assertions and were not run again. In simulation, where the checker
+asserts them as ``p_wb_clean_written`` and ``p_wb_evict_dirty``, ``COVERAGE=0 JOBS=2 bash
+dv/run_tests.sh smoke_paths maint_range_edges review_maint_clean_done maint_held_way
+random_traffic`` passed its 9 runs.
+
+Three more faults in ``awl_tagpipe_decide``, on the write-backs that a commit takes, were tried
+against ``evict`` with ``make formal FORMAL_TASKS=evict FORMAL_JOBS=1``, each in a copy of the
+tree with ``a_wb_clean_written`` and ``a_wb_evict_dirty`` in the checker. In each case sby ended
+with ``UNKNOWN``: the base case of two cycles passed and the induction step failed on the
+assertion named below. The catch therefore rests on the induction step with the invariant groups
+assumed, not on a trace from reset.
+
+- a clean takes a wrong tag (the low tag bit inverted when ``is_clean``): fails on
+  ``a_wb_clean_written``. A fault of the same kind, the tag of the next way for cleans only,
+  passed ``evict`` before ``a_wb_clean_written`` was added, because the shadow cleared the dirty
+  bit of any clean. Simulation caught it in ``maint_range_edges``.
+- every maintenance write-back takes the tag of the next way (``fwd_row[WAY_W'(target + 1'b1)]``
+  in place of ``fwd_row[target]``): fails on ``a_wb_clean_written``
+- every valid victim takes a write-back, dirty or not (``victim_dirty = alloc && good[victim]``):
+  fails on ``a_wb_evict_dirty``. The same fault passed ``evict`` before ``a_wb_evict_dirty``
+  was added.
 
 A third fault, which raised the release of write-back entry 1 in ``ENTRY_ISSUED`` without its B,
 left ``wb`` passing. It changes only ``o_release`` and ``o_evt_free``, which no write-back
@@ -640,9 +682,8 @@ and with ``TB_CXX_OPT=-O0``. All nine passed and no assertion fired.
 
 After adding ``p_search_finds_line`` and ``p_search_finds_ways`` to ``awl_tagpipe`` we ran
 ``dv/unit/tagpipe/run.sh`` in the ``small`` and ``formal_size`` configurations (seed 1, without
-coverage). All 48 tests passed and neither assertion fired. The last CI run then ran every test of
-the list, at both sizes, and every unit testbench with all of these assertions, and all 199
-passed.
+coverage). All 48 tests passed and neither assertion fired. A later ``make test`` with ``JOBS=2`` ran every test of the list, at both sizes, and every unit
+testbench with all of these assertions, and all 199 passed.
 
 Not proved
 ==========
