@@ -218,6 +218,22 @@ mapping with a 2,083 ps target. It gave the same netlist size and the same slack
      - 471,283
      - 47,323 in the units
      - 484
+   * - eighth, full-line writes stored with every byte enable, registered fill flags
+     - -3
+     - -3
+     - 1, in ``awl_ingress``
+     - -7
+     - 472,447
+     - not kept
+     - 484
+   * - ninth, credit frees counted from the free vector, tracker fields loaded on allocation
+     - 0 (worst slack +59)
+     - 0
+     - none
+     - -7
+     - 472,928
+     - 47,453 in the units
+     - 484
 
 The fifth run timed the RTL with the line buffers in RAM, each line buffer one RAM with a per-bit
 write mask that selected the beat. The beat flop then drove the write mask of every macro column:
@@ -266,6 +282,69 @@ longer among the worst paths of ``awl_ingress``. Two endpoints fail:
 
 The other units pass: ``awl_data`` +19 ps, the port path ``i_axi_rid`` to ``o_axi_rready``
 +31 ps, ``awl_tagpipe`` +220 ps, ``awl_mshr`` +162 ps, ``awl_part`` +569 ps.
+
+The eighth run has both changes of that fix. The slot path passes, and one endpoint fails by
+3 ps: ``i_creq_opcode`` through the accept decode and the next state of a WB entry to the
+registered free of ``awl_ingress_credit`` (``free_now_r``). An inverter on 15 loads (71 fF) takes
+461 ps of it, again a net that the synthesized netlist leaves unbuffered. The other units pass
+(``awl_data`` +260 ps, ``awl_mshr`` +240 ps, ``awl_tagpipe`` +178 ps, the port path +55 ps).
+The build folder of this run was lost before its flop count was copied out.
+
+The ninth run times the RTL of this release. The credit counter now takes a free as the
+difference between the free vector and its copy of the previous cycle (ingress unit note,
+"Timing"), so the entry next state is off the path, and ``awl_mshr`` loads the tracker fields only
+into the tracker that a commit allocates. No endpoint fails at either corner. The worst path per
+unit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Slack (ps)
+     - Flops
+     - Path
+   * - ``awl_axi``
+     - 601
+     - 1,719
+     - ``i_axi_rid`` to a read ID tracker FIFO count
+   * - ``awl_cfg``
+     - 315
+     - 918
+     - ``i_apb_paddr`` to the table write strobe
+   * - ``awl_data``
+     - 207
+     - 18,519
+     - a bank queue count to the slot release
+   * - ``awl_ingress``
+     - 128
+     - 7,125
+     - ``i_creq_opcode`` to the answer flag of an entry
+   * - ``awl_mshr``
+     - 239
+     - 6,299
+     - tracker state to the write mask of the reader RAM
+   * - ``awl_part``
+     - 585
+     - 2,240
+     - tracker state to the occupancy counters
+   * - ``awl_stash``
+     - 725
+     - 2,327
+     - the slot release of ``awl_data`` to the hint queue
+   * - ``awl_tagpipe``
+     - 332
+     - 8,306
+     - the P3 operation to the P4 row
+   * - output ports
+     - 59
+     -
+     - ``i_axi_rid`` to ``o_axi_rready``
+
+The slice has 484 macros. The timing script of this run counted only the fakeram macros of
+each unit (416, in ``awl_data`` and ``awl_tagpipe``), so the table leaves macros out.
+``scripts/synth_timing.tcl`` now counts the register file macros too, and has not been run
+since. The worst hold slack is -7 ps before clock tree synthesis and hold repair, as in every run since
+the fifth. Timing is with an ideal clock, and the full slice has not been placed or routed.
 
 Worst setup path ending in each unit in the second run:
 

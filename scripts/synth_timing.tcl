@@ -58,5 +58,6 @@ puts "instances [llength [get_cells *]]"
 foreach unit $units {
   puts [format "unit %-8s flops %7d macros %4d" $unit \
           [llength [get_cells -filter "ref_name =~ DFF*" u_${unit}.*]] \
-          [llength [get_cells -filter "ref_name =~ fakeram*" u_${unit}.*]]]
+          [expr {[llength [get_cells -filter "ref_name =~ fakeram*" u_${unit}.*]] +
+                 [llength [get_cells -filter "ref_name =~ fakeregfile*" u_${unit}.*]]}]]
 }
