@@ -449,8 +449,8 @@ the searches are qualified by the open state, and AR, the invalidate and the rea
 register their reads only for an open tracker. We simulated the netlist of
 ``make pnr-synth-awl_mshr`` once in Icarus with the platform's cell models, started from X, with a
 search in every cycle and one allocation after reset. Every control output of ``awl_mshr`` was
-known after reset. That harness is not part of the repository, and ``make netlist-check``, which
-starts the whole slice from X, has not been run on this RTL.
+known after reset. That harness is not part of the repository. ``make netlist-check``, which
+starts the whole slice from X, later passed on this RTL (synthesis note, "Netlist checks").
 
 Unit testbench
 ==============
@@ -547,7 +547,9 @@ tasks ``trk`` and ``trk_cover`` passed (``make formal FORMAL_TASKS="trk trk_cove
 top-level runs at the small size passed with ``COVERAGE=0``: ``smoke_paths``, ``random_traffic``
 seeds 1 to 4, ``reset_mid_traffic`` seeds 1 and 2, ``trk_commit_load``, and every ``cex_*`` and
 ``review_*`` test. The full-size top-level runs, the corner and performance tests, the ``wb`` and
-``progress`` tasks, ``make netlist-check`` and the full-size ``make synth`` were not run on it.
+``progress`` tasks, ``make netlist-check`` and the full-size ``make synth`` were not run on it at
+first. ``make netlist-check`` and the ninth full-size ``make synth`` later ran on the RTL with this
+change and passed (synthesis note).
 The two mutant rows of ``awl_mshr_trk.sv`` that moved (``M07`` and ``M10``) point at their new
 lines, and since their text is unchanged they were not run again.
 

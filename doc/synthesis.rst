@@ -790,10 +790,12 @@ delays and events.
 Figures
 -------
 
-``make netlist-check`` on the current RTL synthesized the 256-set slice to 349,983 cells and
-printed PASS for all three checks, on a machine shared with four layouts, a full-size synthesis
-and a CI run (load average about 15 on 8 cores). All 70 cell types of the netlist gave the same
-outputs on both sets of cell models. The first figures column is that run. The second is the
+``make netlist-check`` on the RTL of this release synthesized the 256-set slice to 349,602 cells
+and printed PASS for all three checks, on a machine shared with three layouts, a full-size
+synthesis and test runs (load average 10 to 24 on 8 cores). All 72 cell types of the netlist gave
+the same outputs on both sets of cell models. The first figures column is that run. An earlier
+run on the RTL of the seventh full-size synthesis (349,983 cells, 70 cell types) also passed all
+three checks. The second is the
 first run of ``dv/netlist/run.sh``, on the netlist of an earlier commit with the tracker payload
 still in flops (409,802 cells, load average about 21), where ``smoke_paths`` ran 8,900 cycles
 (89 us at the testbench's 10 ns clock) with 4,133 commits, 17 write-backs and no error in the
@@ -803,25 +805,25 @@ checker or the model.
    :header-rows: 1
 
    * - Step
-     - Current RTL, wall time and peak memory
+     - This release, wall time and peak memory
      - Earlier netlist, wall time and peak memory
    * - Cell model check
      - under 1 minute
      - under 1 minute
    * - Verilator front end
-     - 406 s, 2,887 MB
+     - 412 s, 2,882 MB
      - 720 s, 3,249 MB
    * - C++ compile at ``-O0``, two jobs
-     - 611 s, 1,115 MB per compiler
+     - 716 s, 1,112 MB per compiler
      - 1,083 s, 1,766 MB per compiler
    * - ``smoke_paths``, seed 1
-     - 51 s, 31 MB
+     - 38 s, 33 MB
      - 57 s, 33 MB
    * - Start from X, Icarus build
-     - 92 s, 3,669 MB
+     - 107 s, 3,668 MB
      - 131 s, 4,242 MB
    * - Start from X, run
-     - 73 s, 1,270 MB
+     - 91 s, 1,269 MB
      - 108 s, 1,472 MB
 
 Before ``run.sh`` was settled, a build by hand on the earlier netlist with the same options and
@@ -829,7 +831,7 @@ the model compiled at ``-O1`` took 513 s in Verilator, 37 minutes in the C++ com
 test, which also passed. The unoptimized model is twice as slow, and its compile takes half the
 time, so ``run.sh`` uses ``-O0``.
 
-Both runs passed the start from X, with all 19 control outputs 0 or 1 in each of the 200
+All three runs passed the start from X, with all 19 control outputs 0 or 1 in each of the 200
 cycles, as did the netlist of the RTL before the line buffers moved into RAM (550,350 cells).
 
 Not run
