@@ -56,6 +56,9 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+# Hold is repaired to 20 ps. Repaired to 0 ps, awl_data_store ended at -1 ps at BC after routing,
+# on an input port to a RAM write data pin, since the extracted wires differ from the estimate.
+export HOLD_SLACK_MARGIN = 20
 
 # FLOORPLAN AND PLACEMENT
 # awl_data_rsp has about one port per cell, so its die is sized for its pins.
