@@ -793,13 +793,12 @@ Figures
 ``make netlist-check`` on the RTL of this release synthesized the 256-set slice to 349,602 cells
 and printed PASS for all three checks, on a machine shared with three layouts, a full-size
 synthesis and test runs (load average 10 to 24 on 8 cores). All 72 cell types of the netlist gave
-the same outputs on both sets of cell models. The first figures column is that run. An earlier
-run on the RTL of the seventh full-size synthesis (349,983 cells, 70 cell types) also passed all
-three checks. The second is the
+the same outputs on both sets of cell models. The first figures column is that run. The second is the
 first run of ``dv/netlist/run.sh``, on the netlist of an earlier commit with the tracker payload
 still in flops (409,802 cells, load average about 21), where ``smoke_paths`` ran 8,900 cycles
 (89 us at the testbench's 10 ns clock) with 4,133 commits, 17 write-backs and no error in the
-checker or the model.
+checker or the model. A run between the two, on the RTL of the seventh full-size synthesis
+(349,983 cells, 70 cell types), also passed all three checks.
 
 .. list-table::
    :header-rows: 1
