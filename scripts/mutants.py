@@ -661,6 +661,19 @@ def run(args):
         if len(fields) >= 3 and not fields[0].startswith("#"):
             test_configs.setdefault(fields[0], set()).add(fields[2])
 
+    def top_level(row):
+        return not all(name.startswith("unit/") for name in row["test"].split()[1:])
+
+    order = sorted(selected, key=top_level)
+
+    # The first row with a top-level build runs before the other such rows start, so that they
+    # find the generated files it compiled in the compiler cache. In a CI run where eight of these
+    # rows started together, most of their compiles missed the entries of make test.
+    top_rows = [row["id"] for row in order if top_level(row) and not reused[row["id"]]]
+    first_top_done = threading.Event()
+    if not top_rows:
+        first_top_done.set()
+
     def ordered(row):
         if reused[row["id"]]:
             one(row)
@@ -671,10 +684,14 @@ def run(args):
                 if lock.exists():
                     with lock.open() as held:
                         fcntl.flock(held, fcntl.LOCK_SH)
-        one(row)
+        if top_level(row) and row["id"] != top_rows[0]:
+            first_top_done.wait()
+        try:
+            one(row)
+        finally:
+            if top_rows and row["id"] == top_rows[0]:
+                first_top_done.set()
 
-    order = sorted(selected, key=lambda row: not all(name.startswith("unit/")
-                                                      for name in row["test"].split()[1:]))
     with ThreadPoolExecutor(max_workers=tokens.jobs) as pool:
         list(pool.map(ordered, order))
     tokens.close()
