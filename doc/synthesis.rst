@@ -688,18 +688,34 @@ routed database, and ``syn/pnr_report.tcl`` now leaves decaps out with taps and 
      -
      -
      -
+     - INGRESS_SETUP
+     -
+     - INGRESS_RESULT
+     - INGRESS_TIME
+   * - ``awl_data_fill``
      -
      -
-     - stopped in macro placement to free the machine, not run on the current RTL
+     - 1,650 at 90% of the first detailed routing pass
+     - +0.4 setup after clock tree synthesis
      -
-   * - ``awl_data_fill``, ``awl_data_store``
-     -
-     -
-     -
-     -
-     -
-     - not started
-     -
+     - FILL_RESULT
+     - FILL_TIME
+   * - ``awl_data_store``, first run
+     - 11,241
+     - 0
+     - 0
+     - 386 / 23
+     - 661 / -1
+     - failed on hold at BC by 1 ps (TNS -4 ps), from an input port to a RAM write data pin
+     - about 75 minutes of flow steps on a loaded machine
+   * - ``awl_data_store``, second run, hold repaired to 20 ps
+     - STORE2_CELLS
+     - STORE2_UNROUTED
+     - STORE2_DRC
+     - STORE2_WC
+     - STORE2_BC
+     - STORE2_RESULT
+     - STORE2_TIME
 
 The first ``awl_data_bank`` layout failed in clock tree synthesis. The macro placer had packed
 the eight ``fakeram7_256x256`` macros of the bank along the bottom edge with the default 2 um
