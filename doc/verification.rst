@@ -227,6 +227,21 @@ fault changes, and those at ``-O0``.
   busy. The formal step alone took 18.5 minutes of wall time with 2 jobs, which puts a
   2-core run near 70 minutes. The mutant figure is from builds without coverage and a compiler
   cache that already held some rows' ``-O0`` files, so CI will take somewhat more.
+- The next ``.ci/run`` (clean clone, empty HOME, ``JOBS=8``, with two layouts, a netlist build
+  and other tests on the machine, load average 6 to 16) passed in 48 minutes and 227 CPU
+  minutes, which disproves that estimate. Lint, elaboration and ``make test`` took 24.1 minutes
+  and 75.8 CPU minutes for 118 jobs (214 passed), ``make mutants`` 19.6 minutes and 131.9 CPU
+  minutes, ``make formal`` 5.0 minutes and 19.2 CPU minutes, and ``make coverage`` 7 s. The
+  mutant step reused 4 rows, and its eight top-level rows started together and took 760 to 800
+  CPU seconds each, with 56 to 84 of their 95 compiles missing the cache. At 227 CPU minutes a
+  2-core run needs at least 114 minutes.
+- By hand, a tree built with ``bash dv/run_tests.sh smoke_paths`` into an empty cache, and then a
+  copy with the fault of ``M24`` built with ``TB_REFERENCE`` pointing at it, missed 1 of 95
+  compiles. Why the rows of the CI run missed the entries of ``make test`` was not found. In
+  the CI clone afterwards, ``M21``, ``M22`` and ``M24`` took 49 to 58 CPU seconds each.
+- ``make mutants`` now starts the other top-level rows only after the first has finished, so
+  that they find its compiles in the cache. It was run on four rows (``M17``, ``M21``, ``M22``,
+  ``M24``), which ended killed as before, and has not been timed in a whole CI run.
 
 Tests
 =====
