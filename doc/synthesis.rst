@@ -595,7 +595,8 @@ at 256 sets on the RTL of this release (``make pnr-synth-awl_tagpipe``):
      - 727
      - 0
 
-``awl_tagpipe`` is laid out whole, and its layout has not been run. ``awl_tagpipe_decide`` and
+``awl_tagpipe`` is laid out whole. Its one layout was stopped in global routing (see Unit
+layouts). ``awl_tagpipe_decide`` and
 ``awl_tagpipe_keys`` have no clock, so they cannot be laid out alone.
 
 Unit layouts
@@ -688,18 +689,21 @@ routed database, and ``syn/pnr_report.tcl`` now leaves decaps out with taps and 
      -
      -
      -
-     - INGRESS_SETUP
+     - -84.2 setup after detailed placement (TNS -3,699), before the repair of clock tree synthesis
      -
-     - INGRESS_RESULT
-     - INGRESS_TIME
+     - second run stopped in clock tree synthesis to free memory for two detailed routes (the
+       first stopped in macro placement)
+     - about 80 minutes up to that point on a loaded machine
    * - ``awl_data_fill``
      -
      -
      - 1,650 at 90% of the first detailed routing pass
      - +0.4 setup after clock tree synthesis
      -
-     - FILL_RESULT
-     - FILL_TIME
+     - first run killed by the out-of-memory handler at 11.1 GB at 90% of the first detailed
+       routing pass. Second run, with hold repaired to 20 ps, not finished (2,900 violations
+       after its first pass)
+     - first pass of detailed routing about 35 minutes on a loaded machine
    * - ``awl_data_store``, first run
      - 11,241
      - 0
@@ -709,13 +713,25 @@ routed database, and ``syn/pnr_report.tcl`` now leaves decaps out with taps and 
      - failed on hold at BC by 1 ps (TNS -4 ps), from an input port to a RAM write data pin
      - about 75 minutes of flow steps on a loaded machine
    * - ``awl_data_store``, second run, hold repaired to 20 ps
-     - STORE2_CELLS
-     - STORE2_UNROUTED
-     - STORE2_DRC
-     - STORE2_WC
-     - STORE2_BC
-     - STORE2_RESULT
-     - STORE2_TIME
+     - 11,889
+     - 0
+     - 0
+     - 385 / 43
+     - 660 / 12
+     - passed
+     - 96 minutes of flow steps from synthesis on a loaded machine, 47 of them in detailed
+       routing at 8.4 GB
+
+The latest runs laid out ``awl_data_fill`` and ``awl_data_store`` two at a time with three
+threads each, beside a full-size synthesis, the netlist checks, a CI run and test builds. Both
+dies are sized at 18% for their RAM halos, and macro placement passed. The first
+``awl_data_store`` layout routed with no violation and met setup at both corners, but failed hold
+at BC by 1 ps on a path from ``i_wr_data`` to a RAM write data pin, after hold had been repaired
+to 0 ps before routing. With ``HOLD_SLACK_MARGIN = 20`` in ``syn/config.mk`` the second run,
+from clock tree synthesis on, passed with 12 ps of hold slack at BC. Detailed routing needed
+8.4 GB for ``awl_data_store`` and more than 11 GB for ``awl_data_fill``, whose first run the
+out-of-memory handler killed at 11.1 GB. ``awl_ingress`` (54,049 cells, 28 macros) passed macro
+placement at 25% and was stopped in clock tree synthesis to leave memory for the two routes.
 
 The first ``awl_data_bank`` layout failed in clock tree synthesis. The macro placer had packed
 the eight ``fakeram7_256x256`` macros of the bank along the bottom edge with the default 2 um
@@ -853,8 +869,8 @@ Not run
 =======
 
 - Timing of the 256-set slice as a whole.
-- Layout of ``awl_tagpipe`` and ``awl_ingress``, and layouts that finished routing for
-  ``awl_stash``, ``awl_part`` and the sub-modules of ``awl_data``.
+- Layouts that finished routing for ``awl_stash``, ``awl_part``, ``awl_mshr``, ``awl_tagpipe``,
+  ``awl_ingress``, ``awl_data_bank`` and ``awl_data_fill``.
 - Clock tree, hold repair and routing of the full-size slice. Its hold figure is before clock
   tree synthesis.
 - Any test other than ``smoke_paths`` with seed 1 on a netlist.

@@ -322,7 +322,8 @@ Size
 ====
 
 ``make pnr`` lays the unit out whole at 256 sets, because it is under the 60,000 cells of one
-layout. That layout has not been run. Each figure below is the flow's synthesis of the module
+layout. A layout of the unit was started once and stopped in global routing, with +0.9 ps of
+setup slack after clock tree synthesis (synthesis note, "Unit layouts"). Each figure below is the flow's synthesis of the module
 alone at ``AWL_SETS=256`` (``make pnr-synth-<module>``), with the widths of ``syn/config.mk``.
 
 .. list-table::
