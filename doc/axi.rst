@@ -11,8 +11,8 @@ Read channel
 ============
 
 AR is driven from a two-register skid buffer (``awl_axi_skid``), so that ``ARVALID``, ``ARID``
-and ``ARADDR`` come straight from flops and ``o_ar_ready`` is a registered signal as well. One AR
-can be accepted and issued every cycle.
+and ``ARADDR`` come straight from flops and ``o_ar_ready`` depends only on registers and the ID
+of the request. One AR can be accepted and issued every cycle.
 
 Tracker ``t`` reads with ``ARID = t mod 16``. Because several trackers share an ID, we keep a FIFO
 of tracker numbers per ID, pushed when the tracker's AR is accepted from ``awl_mshr`` and popped
@@ -92,7 +92,7 @@ Reset
 =====
 
 In reset and in the first cycle after it, ``ARVALID``, ``AWVALID``, ``WVALID``, ``RREADY`` and
-``BREADY`` are low, and so are the outputs to ``awl_mshr`` and ``awl_data``. The unit does not see
+``BREADY`` are low, and so are the valid outputs to ``awl_mshr`` and ``awl_data``. The unit does not see
 the tag initialization walk. It accepts no request from ``awl_mshr`` before then only because none
 is made.
 
@@ -105,13 +105,17 @@ Assertions
    * - Property
      - Checks
    * - ``p_quiet_after_reset``
-     - no valid and no ready in the cycle after a reset cycle
+     - no AXI valid or ready, and no valid to ``awl_mshr`` or ``awl_data``, in the cycle after a
+       reset cycle
    * - ``p_ar_stable``, ``p_aw_stable``, ``p_w_stable``
      - payload held while valid and not ready
    * - ``p_wlast_second_beat``, ``p_rlast_second_beat``
      - ``WLAST`` and ``RLAST`` on the second beat only
    * - ``p_r_expected``
      - no R beat for an ID with an empty tracker FIFO
+   * - ``p_rready_strict``, ``p_second_beat_taken``
+     - ``RREADY`` never takes a first beat into a busy fill buffer, and a second beat is always
+       taken
    * - ``p_aw_once``, ``p_b_expected``
      - one write burst per entry until its B, and no B without one
    * - ``p_aw_entry_legal``

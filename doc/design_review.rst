@@ -83,10 +83,11 @@ where the table says otherwise.
        synthesis step with ``AWL_SETS=256`` and ``SYNTH_HIERARCHICAL=1``, which
        ``make netlist-check`` now runs): 542,478 cells on the RTL before the line buffers moved
        into RAM, so ``make pnr`` lays it out unit by unit. ``make netlist-check`` gave 349,983
-       cells on the RTL of the seventh full-size ``make synth``. Synthesized alone at 256 sets
-       (``make pnr-synth-<module>``), only ``awl_data`` is over 60,000 cells, and it is laid out
-       by its sub-modules (DR-10). The layouts of ``awl_cfg``, ``awl_axi`` and ``awl_data_rsp``
-       pass (``make pnr-<module>``), and the others have not finished
+       cells on the RTL of the seventh full-size ``make synth`` and 349,602 on the RTL of this
+       release. Synthesized alone at 256 sets (``make pnr-synth-<module>``), only ``awl_data`` is
+       over 60,000 cells, and it is laid out by its sub-modules (DR-10). The layouts of
+       ``awl_cfg``, ``awl_axi``, ``awl_data_rsp`` and ``awl_data_store`` pass
+       (``make pnr-<module>``), and the others have not finished
    * - DR-10
      - At 256 sets, synthesized alone, ``awl_data`` is 238,142 cells, ``awl_ingress`` 89,031,
        ``awl_mshr`` 81,482 and ``awl_tagpipe`` 79,177. Each is past the 60,000 cells that one
@@ -100,9 +101,10 @@ where the table says otherwise.
        each, and forwarding-window entries keep the state bits and the one changed tag.
        ``awl_data`` is laid out by its four sub-modules.
      - ``make pnr-synth-<module>``: ``awl_data`` 128,190 (``awl_data_bank`` 24,505,
-       ``awl_data_fill`` 12,664, ``awl_data_store`` 9,633, ``awl_data_rsp`` 3,776),
-       ``awl_ingress`` 53,422, ``awl_mshr`` 46,009, ``awl_tagpipe`` 53,168. The design review of
-       the RAM change is under "Line buffers in RAM" below
+       ``awl_data_fill`` 12,708, ``awl_data_store`` 9,633, ``awl_data_rsp`` 3,776),
+       ``awl_ingress`` 53,904, ``awl_mshr`` 46,455, ``awl_tagpipe`` 53,168. The ``awl_data`` and
+       ``awl_data_bank`` counts are from the RTL before the line buffers were split by beat. The
+       design review of the RAM change is under "Line buffers in RAM" below
    * - R1
      - A partial write sleeps for a write-back entry while a younger full-line write of the same
        class to the same line commits. The older partial data then lands over the newer line.
@@ -131,7 +133,7 @@ where the table says otherwise.
      - Every request returned for want of a tracker or entry holds its own reservation of that
        pool until it commits, and free members are kept for the holders in age order.
      - test ``cex_reserve`` and the message model (counterexample ``cex_reserve`` of
-       ``make -C model counterexamples``, which writes ``build/cex_reserve.fail``)
+       ``make -C model counterexamples``, which writes ``model/build/cex_reserve.fail``)
    * - R5
      - A maintenance clean reports completion while its last write-backs wait for AXI W, so a
        device reads stale memory.
@@ -243,9 +245,9 @@ the slot read port, and the line store part of the plan was built after them in
        forward line every two cycles while W reads in every cycle). Tests
        ``corner_read_wb_buffer``, ``review_poll_wb_line`` and ``cex_late_forward`` with the
        checker's response bound. ``make formal`` had not been run again, and its progress bound of
-       20 cycles was already exceeded by a read miss, which is slower than a forward. The bound
-       of ``formal/awl.sby`` is now 22 cycles for a lone request (24 for the first of two reads
-       that meet in one set), and ``make formal`` has passed with it (Formal proofs)
+       20 cycles was already exceeded by a read miss, which is slower than a forward. The
+       response bound of ``make formal`` is now 22 cycles for a lone request (24 for the first
+       of two reads that meet in one set), and ``make formal`` has passed with it (Formal proofs)
    * - LB4
      - The plan turns ``o_slot_rd_*`` into a request with data one cycle later and moves
        ``o_slot_release`` to the data cycle, but the slice interface, section "Data banks", still

@@ -485,8 +485,8 @@ Results
 The wall times are those of one ``make formal FORMAL_JOBS=2`` on the shared 8-core machine while
 other jobs kept its load average near 30, and they include the wait for a free process slot. The
 whole run took 17 min 2 s. Run alone with ``time`` on the same machine, ``trk`` took 1 min 40 s of
-CPU time, ``wb`` 20 s and ``progress`` 4 min 7 s, model builds included. The target has not been
-timed on an idle machine, where these figures suggest about five minutes with one task per core.
+CPU time, ``wb`` 20 s and ``progress`` 4 min 7 s, model builds included. On the idle machine
+the whole target later took 248 seconds in a CI run (see below).
 
 The ``progress_meet`` rows are from a later run of ``make formal FORMAL_TASKS="progress_meet
 progress_meet_merge" FORMAL_JOBS=2`` at a load average between 25 and 30, which took 8 min 48 s,
@@ -494,8 +494,7 @@ with 5 min 39 s and 6 min 5 s of CPU time. An earlier run of ``make formal
 FORMAL_TASKS="progress progress_reach progress_meet progress_meet_merge" FORMAL_JOBS=3``, with
 ``RSP_BOUND = 26`` at depth 33 for both meeting tasks and a load average between 30 and 40, passed
 in 28 min 41 s, and there its tasks used 10 min 26 s, 12 min 48 s, 11 min 7 s and 13 min 17 s of
-CPU time in that order. Each meeting task costs about as much as ``progress``, so the whole
-target with its 21 tasks can be expected to take longer than five minutes on 8 cores.
+CPU time in that order. Each meeting task costs about as much as ``progress``.
 
 The eviction tasks were added later and timed separately. ``make formal FORMAL_TASKS="trk
 trk_cover evict evict_history evict_stored evict_p1 evict_p2 evict_p3 evict_p4 evict_p56
@@ -575,10 +574,12 @@ moved harness as well and are caught on the same assertions. The four progress t
 the environment module. They ran beside these in a second ``sby -j 1`` on the same tree and gave
 the same results as before, in 19 min 56 s of wall time and 12.7 CPU minutes.
 
-In the two CI runs of this release, ``make formal`` ran all 21 tasks with ``FORMAL_JOBS=8`` on
-the 8-core machine and passed in 192 seconds (20.2 CPU minutes, load average near 6) and in 248
-seconds (22.7 CPU minutes, machine otherwise idle). On 2 cores it would take at least ten
-minutes.
+In the CI runs of this release with ``JOBS=8``, ``make formal`` ran all 21 tasks with
+``FORMAL_JOBS=8`` on the 8-core machine and passed each time: in 192 seconds (20.2 CPU minutes,
+load average near 6), in 248 seconds (22.7 CPU minutes, machine otherwise idle) and, in the last
+run, in 5.0 minutes (19.2 CPU minutes, load average 6 to 16). After the CI run with ``JOBS=4``,
+``make formal FORMAL_JOBS=2`` was run by hand in the same clone on the loaded machine and passed
+in 18.5 minutes (20.8 CPU minutes). The top-level test plan (Run time) gives these runs.
 
 An induction length of ``k`` means that the assertions holding in ``k`` consecutive states imply
 them in the next. A bounded task with depth ``D`` checks ``D`` cycles,
@@ -682,8 +683,9 @@ and with ``TB_CXX_OPT=-O0``. All nine passed and no assertion fired.
 
 After adding ``p_search_finds_line`` and ``p_search_finds_ways`` to ``awl_tagpipe`` we ran
 ``dv/unit/tagpipe/run.sh`` in the ``small`` and ``formal_size`` configurations (seed 1, without
-coverage). All 48 tests passed and neither assertion fired. A later ``make test`` with ``JOBS=2`` ran every test of the list, at both sizes, and every unit
-testbench with all of these assertions, and all 199 passed.
+coverage). All 48 tests passed and neither assertion fired. A later ``make test`` with
+``JOBS=2`` ran every test of the list, at both sizes, and every unit testbench with all of these
+assertions, and all 199 runs of that time passed.
 
 Not proved
 ==========

@@ -236,6 +236,12 @@ Assertions
    * - ``p_fill_expected``, ``p_close_expected``, ``p_invalidate_expected``,
        ``p_ready_expected``
      - fill done, close, ``OP_FILL_ERR`` commit and data ready arrive only in the matching state
+   * - ``p_invalidate_matches``
+     - an ``OP_FILL_ERR`` commit carries the line and way of its tracker
+   * - ``p_aw_queued``, ``p_queue_room``
+     - AW is presented only for a queued entry, and the AW queue never overflows
+   * - ``p_pick_requested``, ``p_valid_matches`` (``awl_mshr_pick``)
+     - a pick names a requester, and there is a pick whenever there is a request
    * - ``p_payload_read_not_written``
      - no fill command reads the payload row written in the same cycle
    * - ``p_new_from_free``

@@ -199,7 +199,8 @@ which the tracker unit note states, and it killed the row. ``M34`` now names ``p
 We ran ``python3 scripts/mutants.py run --rows M07 M09 M10 M34 --jobs 1``, after passing baselines
 of their tests. ``M07`` and ``M10`` were killed by ``unit/mshr/formal``, ``M34`` by ``pick`` and
 ``pick_odd``, and ``M09`` was skipped as gone. Run again with ``--rows M34``, ``M34`` was killed
-by ``pick`` alone.
+by ``pick`` alone. Later changes of ``awl_mshr_trk.sv`` moved ``M07`` and ``M10`` again, to lines
+257 and 317, with their text unchanged.
 
 The cut of the row storage of ``awl_tagpipe`` moved the lines of ``M01``, ``M02``, ``M03``,
 ``M05`` and ``M06``, and no row lost its line. ``M03`` now sits in the RAM address select of
@@ -244,7 +245,8 @@ top-level test, a whole unit testbench (``unit/tagpipe``) or one of its configur
 (``unit/tagpipe/small``). A row names the cheapest test that we have seen kill it, and rows whose
 simulation survives keep the test they were drawn with. The unit rows start first. The rows with
 a top-level build start after them, and each waits until no top-level build of a ``make test`` in
-the same tree is running (``build/tb/<config>.lock``).
+the same tree is running (``build/tb/<config>.lock``). The others start only when the first of
+these rows has finished, so that they find its compiles in the cache.
 
 The rows share one make jobserver. It has ``--jobs`` tokens, or ``JOBS`` where that is set, or
 else one per processor, and under a make without either it is the jobserver of that make
@@ -415,6 +417,13 @@ The coverage builds of ``make test`` and CI were not used.
   ``M16`` (82), ``M28`` (75), ``M13`` (68), ``M12`` (66), ``M25`` (65) and ``M02`` (64). Each
   top-level row compiled 2 to 8 files at ``-O0`` and missed the cache on exactly those, except
   ``M21`` and ``M22``, whose ``-O0`` files the run before had left in the cache.
+
+In the last ``.ci/run`` (``JOBS=8``), the step reused 4 rows and took 19.6 minutes and 131.9 CPU
+minutes. Its eight top-level rows started together and took 760 to 800 CPU seconds each, because
+56 to 84 of their 95 compiles missed the cache that ``make test`` had filled, for a reason not
+found. The script now runs the first top-level row before the others. That order was run on four
+rows (``M17``, ``M21``, ``M22``, ``M24``), which were killed as before, and has not been timed in
+a whole CI run.
 
 Table
 =====

@@ -152,8 +152,8 @@ trackers and two write-back entries.
      - 583,760
      - 18 s
 
-Run times are for two verifier threads on a shared machine with a load average between 13 and 23
-on eight cores, including the liveness pass. Only the two configurations on three lines ever return a
+The figures are from ``make model``. Run times are for two verifier threads on a shared machine
+with a load average between 13 and 23 on eight cores, including the liveness pass. Only the two configurations on three lines ever return a
 request for want of a pool. On two lines both members of a pool can be in use only on both lines,
 and every further request then finds its line busy, so the four configurations on two lines have
 the same states as with one reservation per pool. The reservations add about 15% to
@@ -295,8 +295,10 @@ Decisions made for the models
 Counterexamples and the rules that fixed them
 =============================================
 
-Each rule is a constant ``FIX_...`` in its model. Clearing it reproduces the counterexample, which
-``make -C model counterexamples`` runs as the named target.
+Each rule is a constant ``FIX_...`` in its model, except the window depth of
+``cex_window_depth``, which is the constant ``WINDOW``. Clearing the rule, or cutting the window
+from 3 to 2, reproduces the counterexample, which ``make -C model counterexamples`` runs as the
+named target.
 
 .. list-table::
    :header-rows: 1

@@ -93,6 +93,9 @@ awl slice interface specification, unless the register map is named.
        line, partition and operation. At most one commit per request. A returned operation has a
        reason. Every read commit has an outcome, and every write commit owes a completion.
      - Commit record
+   * - write data
+     - at quiescent points no committed write still waits for its data beats
+     - Writes
    * - misroute
      - misrouted and illegal requests never commit
      - Errors

@@ -206,6 +206,9 @@ Assertions
      - Checks
    * - ``p_issue_after_init``
      - no operation during the initialization walk
+   * - ``p_issue_op_legal``
+     - a legal opcode, maintenance opcodes only in the maintenance class and ``OP_FILL_ERR`` only
+       in the internal class
    * - ``p_one_commit_per_issue``, ``p_no_commit_without_issue``
      - one commit four cycles after each issue, and none otherwise
    * - ``p_return_has_no_effect``
@@ -387,9 +390,10 @@ Known limits
   against the RTL afterwards and are met, but the model leaves out parity repair, maintenance,
   partitions and bank slots.
 - The forwarding select, the candidate mask, the pick, the reservation and the row rebuild are in
-  one stage. The full-size ``make synth`` timed P3 before the row storage was cut, with 267 ps of
-  slack on its worst path (``p3_eq_r`` to the window row). The select now lays the tag changes
-  over the raw row way by way, and ``make synth`` has not been run on it.
+  one stage. Before the row storage was cut, the full-size ``make synth`` gave P3 267 ps of slack
+  on its worst path (``p3_eq_r`` to the window row). The ninth full-size ``make synth``, on the
+  RTL of this release, gives the unit 332 ps on its worst path (the P3 operation to the P4 row),
+  before clock tree synthesis and placement.
 - Each tag RAM wrapper registers its whole row on the way out (720 flops per bank at 256 sets),
   although only one bank is read per cycle. A wrapper option that leaves the output register to
   the parent would let one register after the bank select serve all four banks and save about
