@@ -42,10 +42,10 @@ taken and the second is pending. ``RREADY`` follows these rules:
 
 This is the fix for finding DR-5 of the design review. ``RREADY`` is a function of ``RID`` in the
 same cycle, which AXI4 allows, but only through a 16-to-1 select of a registered accept bit per
-ID. The rule computed from ``RID`` directly failed setup by 9 ps between the input and output
-delays of the port (finding T1). The bit of ID ``i`` is set for the next cycle when a burst of
-``i`` is half taken, or when ``i_fill_buf_busy[i]`` is low and no first beat of ``i`` was taken in
-this cycle or the one before. Those two cycles cover the delay before ``awl_data`` raises the busy
+ID. The rule computed from ``RID`` directly failed setup in ``make synth`` by 9 ps between the
+input and output delays of the port (finding T1). The bit of ID ``i`` is set for the next cycle
+when a burst of ``i`` is half taken, or when ``i_fill_buf_busy[i]`` is low and no first beat of
+``i`` was taken in this cycle or the one before. Those two cycles cover the delay before ``awl_data`` raises the busy
 flag, so the registered bit is never less strict than the rule. A first beat can wait one cycle
 longer after its buffer frees.
 

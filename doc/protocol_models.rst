@@ -233,7 +233,8 @@ entries are not, because the victim pick and the allocation take the lowest free
      - 14,183,759
      - 156 s
 
-All have three lines, two ways, two trackers and two write-back entries. ``awl_pipe_three`` is a
+All have three lines, two ways, two trackers and two write-back entries, and the figures are from
+``make model``. ``awl_pipe_three`` is a
 bounded run without the liveness check, because the full run did not finish in five minutes (it
 had reached 2.4 million states with 214,000 still queued). Its depth of 21 rules (accepts and
 cycles) holds the pipeline counterexamples found, the longest of which has 17.

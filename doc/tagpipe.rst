@@ -7,8 +7,7 @@ holds the tag array in four one-port banks, picks victims by tier and 2-bit RRIP
 trackers, write-back entries and data bank slots that a decision needs, and sends the decision to
 every other unit as one ``commit_t`` record. The behaviour seen by the other units is fixed in the
 slice interface document (sections "Pipeline", "Reservation and return", "Commit record", "Tag row
-format", "Partitions" and "Victim choice"). This note covers how the unit is built and the rules
-that it adds.
+format", "Partitions" and "Victim choice").
 
 Stages
 ======
