@@ -555,9 +555,10 @@ seeds 1 to 4, ``reset_mid_traffic`` seeds 1 and 2, ``trk_commit_load``, and ever
 ``review_*`` test. The full-size top-level runs, the corner and performance tests, the ``wb`` and
 ``progress`` tasks, ``make netlist-check`` and the full-size ``make synth`` were not run on it at
 first. ``make netlist-check`` and the ninth full-size ``make synth`` later ran on the RTL with this
-change and passed (synthesis note).
-The two mutant rows of ``awl_mshr_trk.sv`` that moved (``M07`` and ``M10``) point at their new
-lines, and since their text is unchanged they were not run again.
+change and passed (synthesis note). The two mutant rows of ``awl_mshr_trk.sv`` that moved
+(``M07`` and ``M10``) point at their new lines, and since their text is unchanged they were not
+run again then. The last ``.ci/run``, on the RTL of this release, ran every test of the list,
+``make mutants`` and ``make formal``, and passed (top-level test plan, section "Run time").
 
 The paragraphs below are from earlier RTL. With the allocation flags and the two payload RAMs,
 ``make lint`` and ``make elab`` passed, the formal tasks ``trk``, ``trk_cover``, ``wb`` and

@@ -227,8 +227,8 @@ the ingress entries, moved ``M25`` to line 184 of ``awl_ingress.sv``, ``M30`` to
 ``python3 scripts/mutants.py run --rows M25 M30 M32 --skip-baseline --jobs 2``, and all three
 were killed again, ``M25`` and ``M30`` by ``credits_classes`` (seed 1, small) and ``M32`` by
 ``p1_line_sleeper`` (seed 1, small). The run took 16.1 CPU minutes and 8.8 minutes. It ran no
-baseline. ``credits_classes`` passed on this RTL in the runs of the top-level test plan
-(Status), and ``p1_line_sleeper`` has not been run on it without a fault.
+baseline. Both tests passed on this RTL in the last ``.ci/run`` (top-level test plan, section
+"Run time").
 
 Running
 =======
