@@ -350,9 +350,11 @@ of ``syn/constraint.sdc``, so what counts is the part of the path inside the uni
      - slack 794, 681 ps in the unit
 
 Taking the record's arrival in the full slice as 776 ps, where the last failing full-size
-``make synth`` had it, in place of 600 ps, the paths from the record keep about 370 ps of slack. That estimate
-assumes the unit's part of the path is the same in the full slice. The full-size ``make synth``
-has not been run on this RTL.
+``make synth`` had it, in place of 600 ps, the paths from the record keep about 370 ps of slack.
+That estimate assumes the unit's part of the path is the same in the full slice. The seventh
+full-size ``make synth``, the first on this RTL, gave the unit +162 ps on its worst path (to the
+write mask of the reader RAM), and the ninth, on the RTL of this release, +239 ps (synthesis
+note, section "Full-size timing").
 
 Commit field loads
 ==================
