@@ -153,8 +153,8 @@ trackers and two write-back entries.
      - 18 s
 
 The figures are from ``make model``. Run times are for two verifier threads on a shared machine
-with a load average between 13 and 23 on eight cores, including the liveness pass. Only the two configurations on three lines ever return a
-request for want of a pool. On two lines both members of a pool can be in use only on both lines,
+with a load average between 13 and 23 on eight cores, including the liveness pass. Only the two
+configurations on three lines ever return a request for want of a pool. On two lines both members of a pool can be in use only on both lines,
 and every further request then finds its line busy, so the four configurations on two lines have
 the same states as with one reservation per pool. The reservations add about 15% to
 ``awl_msgs`` and 10% to ``awl_msgs_writes``.
@@ -234,8 +234,7 @@ entries are not, because the victim pick and the allocation take the lowest free
      - 156 s
 
 All have three lines, two ways, two trackers and two write-back entries, and the figures are from
-``make model``. ``awl_pipe_three`` is a
-bounded run without the liveness check, because the full run did not finish in five minutes (it
+``make model``. ``awl_pipe_three`` is a bounded run without the liveness check, because the full run did not finish in five minutes (it
 had reached 2.4 million states with 214,000 still queued). Its depth of 21 rules (accepts and
 cycles) holds the pipeline counterexamples found, the longest of which has 17.
 
