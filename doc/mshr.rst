@@ -236,6 +236,12 @@ Assertions
    * - ``p_fill_expected``, ``p_close_expected``, ``p_invalidate_expected``,
        ``p_ready_expected``
      - fill done, close, ``OP_FILL_ERR`` commit and data ready arrive only in the matching state
+   * - ``p_invalidate_matches``
+     - an ``OP_FILL_ERR`` commit carries the line and way of its tracker
+   * - ``p_aw_queued``, ``p_queue_room``
+     - AW is presented only for a queued entry, and the AW queue never overflows
+   * - ``p_pick_requested``, ``p_valid_matches`` (``awl_mshr_pick``)
+     - a pick names a requester, and there is a pick whenever there is a request
    * - ``p_payload_read_not_written``
      - no fill command reads the payload row written in the same cycle
    * - ``p_new_from_free``
@@ -344,9 +350,11 @@ of ``syn/constraint.sdc``, so what counts is the part of the path inside the uni
      - slack 794, 681 ps in the unit
 
 Taking the record's arrival in the full slice as 776 ps, where the last failing full-size
-``make synth`` had it, in place of 600 ps, the paths from the record keep about 370 ps of slack. That estimate
-assumes the unit's part of the path is the same in the full slice. The full-size ``make synth``
-has not been run on this RTL.
+``make synth`` had it, in place of 600 ps, the paths from the record keep about 370 ps of slack.
+That estimate assumes the unit's part of the path is the same in the full slice. The seventh
+full-size ``make synth``, the first on this RTL, gave the unit +162 ps on its worst path (to the
+write mask of the reader RAM), and the ninth, on the RTL of this release, +239 ps (synthesis
+note, section "Full-size timing").
 
 Commit field loads
 ==================
@@ -549,9 +557,10 @@ seeds 1 to 4, ``reset_mid_traffic`` seeds 1 and 2, ``trk_commit_load``, and ever
 ``review_*`` test. The full-size top-level runs, the corner and performance tests, the ``wb`` and
 ``progress`` tasks, ``make netlist-check`` and the full-size ``make synth`` were not run on it at
 first. ``make netlist-check`` and the ninth full-size ``make synth`` later ran on the RTL with this
-change and passed (synthesis note).
-The two mutant rows of ``awl_mshr_trk.sv`` that moved (``M07`` and ``M10``) point at their new
-lines, and since their text is unchanged they were not run again.
+change and passed (synthesis note). The two mutant rows of ``awl_mshr_trk.sv`` that moved
+(``M07`` and ``M10``) point at their new lines, and since their text is unchanged they were not
+run again then. The last ``.ci/run``, on the RTL of this release, ran every test of the list,
+``make mutants`` and ``make formal``, and passed (top-level test plan, section "Run time").
 
 The paragraphs below are from earlier RTL. With the allocation flags and the two payload RAMs,
 ``make lint`` and ``make elab`` passed, the formal tasks ``trk``, ``trk_cover``, ``wb`` and
