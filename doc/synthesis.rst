@@ -5,8 +5,8 @@ Synthesis and layout note
 The slice is built for ASAP7 at 480 MHz (2,083 ps) with the stock OpenROAD flow, from one flow
 configuration (``syn/config.mk``) and one SDC (``syn/constraint.sdc``). ``make synth``
 synthesizes and times the full 2 MiB slice. ``make pnr`` lays out the 256 KiB build
-(``SETS = 256``) unit by unit. The whole slice at 256 sets is 542,478 cells, and the
-specification lets a block past 40,000 cells be laid out by units or at reduced sizes. A unit
+(``SETS = 256``) unit by unit. The whole slice at 256 sets is 349,602 cells in this release
+(``make netlist-check``), and the specification lets a block past 40,000 cells be laid out by units or at reduced sizes. A unit
 must still fit one layout on a 24 GB machine, which is about 60,000 ASAP7 cells, so a unit past
 that is laid out by its sub-modules.
 
@@ -277,8 +277,7 @@ longer among the worst paths of ``awl_ingress``. Two endpoints fail:
   needs no flag, and registers the fill ready and bank waiting flags of ``awl_data_fill`` from
   the next buffer state. Unit synthesis at 256 sets of that change, with ``awl_ingress`` timed
   against the driver and arrival of ``awl_data``, removes the two endpoints and leaves an
-  estimated +174 ps at full size. It is not in this release and has not been timed at full
-  size.
+  estimated +174 ps at full size. It was timed at full size in the eighth run.
 
 The other units pass: ``awl_data`` +19 ps, the port path ``i_axi_rid`` to ``o_axi_rready``
 +31 ps, ``awl_tagpipe`` +220 ps, ``awl_mshr`` +162 ps, ``awl_part`` +569 ps.
@@ -730,7 +729,7 @@ at BC by 1 ps on a path from ``i_wr_data`` to a RAM write data pin, after hold h
 to 0 ps before routing. With ``HOLD_SLACK_MARGIN = 20`` in ``syn/config.mk`` the second run,
 from clock tree synthesis on, passed with 12 ps of hold slack at BC. Detailed routing needed
 8.4 GB for ``awl_data_store`` and more than 11 GB for ``awl_data_fill``, whose first run the
-out-of-memory handler killed at 11.1 GB. ``awl_ingress`` (54,049 cells, 28 macros) passed macro
+out-of-memory handler killed at 11.1 GB. ``awl_ingress`` (53,904 cells from synthesis, 28 macros) passed macro
 placement at 25% and was stopped in clock tree synthesis to leave memory for the two routes.
 
 The first ``awl_data_bank`` layout failed in clock tree synthesis. The macro placer had packed
