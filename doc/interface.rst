@@ -13,7 +13,8 @@ in which an operation leaves the pipeline with its decision is its commit, and t
 is the slice order. Every read returns the data of the last write to its line that committed before
 it.
 
-The registers, their fields and the maintenance rules are specified in the document "Register map".
+The registers and their fields are specified in the document "Register map", which also derives
+the completion bound of a maintenance command.
 
 Parameters
 ==========
@@ -416,8 +417,7 @@ Slice order is commit order. The rules seen at the ports are:
 
 - A read returns the data of the last write (of any class) to its line that committed before the
   read.
-- Two requests of one class to the same line commit in the order they were accepted. A request is
-  never issued while an older request of its class to the same line is uncommitted.
+- Two requests of one class to the same line commit in the order they were accepted.
 - Requests of different classes are not ordered before they commit. A requester that needs a read
   to see its own write waits for the write's completion before it sends the read.
 - Responses and completions of different requests can come in any order.
@@ -598,7 +598,13 @@ Errors
 
 Error injection registers (``INJECT``) corrupt the next data bank write (one or two data bits of
 word 0) or the next tag row write (the tag parity bit of the written way), so that each path above
-can be tested.
+can be tested. A data injection is taken by the first data bank write granted after the bit is set,
+which can be a fill or the write of another request, and the bit reads as clear in an access whose
+setup phase is in the second cycle after that grant or later. The slice gives no bound from a
+write's completion to the clear, because the bank write waits for the commands queued ahead of it
+in its bank, and a read response among them waits for room on the response channel. The tests
+poll for ``2 x BANK_Q_DEPTH + 4`` cycles after the completion of the write, with the response
+channel ready.
 
 Reset
 =====
@@ -607,8 +613,27 @@ Reset clears all control state. RAM contents are not reset and are never read be
 written. After ``i_rst_n`` rises, the slice invalidates every tag row, all four tag banks in
 parallel, in ``SETS / 4`` cycles. Until that walk ends, the request and write-data ``ready``
 outputs are low, no credit is returned and every output ``valid`` is low. ``o_axi_bready`` and
-``o_axi_rready`` are low while ``i_rst_n`` is low. When the walk ends the initial credits are returned and the first credited
-request is accepted in the cycle it is presented. ``STATUS.INIT_DONE`` reads 1 from then on.
+``o_axi_rready`` are low while ``i_rst_n`` is low.
+
+The start-up cycles are fixed. We count the first cycle with ``i_rst_n`` high as cycle 1:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - 1 to ``SETS / 4``
+     - initialization walk
+   * - ``SETS / 4 + 1``
+     - ``STATUS.INIT_DONE`` reads 1 in an access whose setup phase is in this cycle or later
+   * - ``SETS / 4 + 2``
+     - request ports ready, first operation of a held maintenance command accepted
+   * - ``SETS / 4 + 3``
+     - first cycle of the initial credits, after which each class's line stays high until its
+       ``*_CREDITS`` credits are returned
+
+The first credited request is therefore accepted in the cycle it is presented. The tests accept
+the first credit up to 4 cycles after the last cycle of the walk.
 
 APB is usable from the first cycle after reset. A maintenance command written during the walk is
 held and starts when the walk ends.
@@ -630,12 +655,25 @@ command's partition.
 - Clean writes a matching dirty line back and leaves it valid and clean.
 - Invalidate writes a matching dirty line back and then drops it, decrementing its owner's counter.
 
-A way held by an open tracker is retried until the tracker closes. Lines written after the walk has
-passed their set keep their new state. The command completes when the walk has committed its last
-operation and every write-back entry that was occupied at that moment has received its B, so that
-every line that was dirty before the command is in memory. Completion clears ``MAINT_STATUS.BUSY``,
-sets ``MAINT_STATUS.DONE`` and ``IRQ_STATUS.MAINT_DONE``, and sets ``MAINT_STATUS.WR_ERR`` if any
-BRESP error arrived while the command ran. A command written while one runs is refused with ``o_apb_pslverr``.
+Lines written after the walk has passed their set keep their new state. The command completes
+when the walk has committed its last operation and every write-back entry that was occupied at that
+moment, including one taken by that commit, has been freed, so that every line that was dirty
+before the command is in memory. Completion clears ``MAINT_STATUS.BUSY``, sets
+``MAINT_STATUS.DONE`` and ``IRQ_STATUS.MAINT_DONE``, and sets ``MAINT_STATUS.WR_ERR`` if any
+BRESP error arrived while the command ran. A command written while one runs is refused with
+``o_apb_pslverr``.
+
+The command adds two short latencies to its walk and write-backs:
+
+- The first operation is offered to the maintenance slot in the cycle after the access phase of
+  the ``START`` write, and it is accepted in that cycle, because every maintenance entry is free
+  between commands.
+- ``MAINT_STATUS`` and ``IRQ_STATUS.MAINT_DONE`` show the completion from the second cycle after
+  the later of the last commit and the free of the last recorded entry (the cycle of the setup
+  phase of a read). An entry without pending forwards is freed in the cycle after its B
+  handshake, so the completion then shows from the third cycle after the last B.
+
+The tests allow 16 cycles for these two latencies together.
 
 Internal interfaces
 ===================
@@ -663,18 +701,27 @@ Pipeline
        queue slots counting the operation in P4.
    * - P4
      - commit: row write, ``o_commit`` to every unit.
+   * - P5, P6
+     - no work. The operations that committed one and two cycles before the one in P4 are kept as
+       entries of the forwarding window.
 
 The pipeline never stalls. The tag bank of a set is ``tag_bank_of(set)``, the 2-bit XOR fold of the
 set index. The data bank of a set is ``set[1:0]``.
 
-Forwarding. A row read in P1 can be stale, because the four operations committed before the read
-becomes visible, including the one in P4 in the same cycle as P3, may have changed it. P3 merges,
-newest first, the rows of those commits for the same set, and takes from them the ways they
-allocated and the trackers and write-back entries they took. Each tag bank has a row write buffer
-that holds row writes while the bank is read. A read of a set present in the buffer returns the
-buffered row. ``o_tag_bank_busy[b]`` says the buffer of bank ``b`` holds a row, and issue prefers
-other banks. ``o_tag_bank_stall[b]`` says the buffer is nearly full, and issue to bank ``b`` must
-not happen in that cycle.
+Forwarding. Each tag bank has a row write buffer of one row. A row write goes straight to the RAM
+when its bank is not read in that cycle, and into the buffer when it is. The buffer writes its row
+to the RAM in a cycle in which the bank is neither read nor written. The row read of an operation
+is launched in P0, the buffer is searched for its set in P1, and in P2 a buffered row replaces the
+RAM row. The row therefore holds every commit up to the one in P4 in the operation's P0 cycle.
+
+The three commits after that one can still have changed the row. They are the operations in P4,
+P5 and P6 while the operation is in P3, and they form the forwarding window. P3 merges, newest
+first, the rows of the window entries of the same set, and takes from them the ways they allocated
+and the trackers and write-back entries they took.
+
+``o_tag_bank_busy[b]`` says the buffer of bank ``b`` holds a row, and issue prefers other banks.
+``o_tag_bank_stall[b]`` says the buffer holds a row and P4 writes a row to bank ``b`` in this
+cycle, so a read of the bank would leave no room. Issue to bank ``b`` must not happen in that cycle.
 
 Reservation and return. Trackers, write-back entries and data bank queue slots are reserved in P3.
 An operation whose row change includes allocation, invalidation or a dirty bit always commits. An
@@ -682,16 +729,17 @@ operation that cannot get what it needs is returned in P4 with ``ret = 1`` and a
 other effect. Only replacement state can be lost by a return (for example a read that would merge
 into a tracker that sealed between P2 and P4, ``RET_REPLAY``).
 
-Search results are two cycles old at P4. A merge or forward found in P2 is checked twice more: P3
-returns the operation with ``RET_REPLAY`` when a commit after the search (the operations in P4 to
-P6 of that cycle) allocated that tracker or write-back entry, and P4 returns it when ``i_trk_sealed[trk]`` or ``i_trk_free[trk]``
-(merge) or ``i_wb_free[wb_ref]`` (forward) is set. ``awl_mshr`` never frees a write-back entry in
-the cycle a forward to it commits, and a reader merged in the cycle its tracker seals is included
-in the fill. A read or write whose line was written back by a commit after the search (a victim or
-a clean of its set) is returned with ``RET_LINE_BUSY``, because the search could not see that
-entry. A read miss waits for the B of the entry its search found (``trk_wait_wb``) only when that
-entry was not taken again after the search, by that window or by the read's own victim, since a
-re-taken entry has already had its B.
+The search of P1 sees the tracker and write-back state that holds the same commits as the row, so
+its results miss the commits of the forwarding window. A merge or forward found in P2 is checked
+twice more. P3 returns the operation with ``RET_REPLAY`` when a window entry allocated that tracker
+or write-back entry, and P4 returns it when ``i_trk_sealed[trk]`` or ``i_trk_free[trk]`` (merge)
+or ``i_wb_free[wb_ref]`` (forward) is set. ``awl_mshr`` never frees a write-back entry in the
+cycle a forward to it commits, and a reader merged in the cycle its tracker seals is included in
+the fill. A read or write whose line was written back by a window entry (a victim or a clean of its
+set) is returned with ``RET_LINE_BUSY``, because the search could not see that write-back entry.
+A read miss waits for the B of the entry its search found (``trk_wait_wb``) only when that entry
+was not taken again by a window entry or by the read's own victim, since a re-taken entry has
+already had its B.
 
 Every request that is returned for want of a tracker (``RET_TRK_FULL``) holds a tracker
 reservation from that return until it commits, whatever its later returns, and the same holds for
@@ -709,9 +757,9 @@ each pool (``o_resv_trk_count``, ``o_resv_wb_count``), with every issue whether 
 each reservation (``o_issue_resv``, ``resv_hold_t``), and in the P3 cycle of every operation its
 rank (``o_p3_rank``, ``resv_rank_t``). The rank holds, for each pool, the number of older holders
 other than the operation in P4 (``trk``, ``wb``) and whether the operation in P4 is an older holder
-(``trk_p4``, ``wb_p4``). The tag pipeline applies the rule in P3 with these counts, as described in
-the tag pipeline notes (section "Reservation"), so a member may be refused for one cycle after it
-was freed, or after a holder in P4 committed without taking one.
+(``trk_p4``, ``wb_p4``). The tag pipeline applies the rule in P3 with these counts and with a
+count of free members registered in the cycle before, so a member may be refused for one cycle
+after it was freed, or after a holder in P4 committed without taking one.
 
 A return that gives a request its reservation wakes it at once, because the pool it was refused
 may still have free members. A holder that commits without taking a member of its pool wakes the
@@ -747,8 +795,14 @@ Issue rules (``awl_ingress``)
   oldest first, ahead of the weighted round robin, so every RD, WB, ST and MT entry issues within
   ``128 + N - 1`` eligible cycles, ``N`` being the sum of the RD, WB and ST credits and
   ``MT_DEPTH`` (163 at the defaults), not counting cycles taken by class IN.
-- An operation is picked in one cycle and issued in the next. If its tag bank stalls in the issue
-  cycle, it is not issued and stays eligible.
+- A read, maintenance or class IN entry becomes eligible in the cycle after its acceptance, and a
+  write in the cycle after its second data beat, unless a rule above holds it.
+- An operation is picked in one cycle and issued in the next, so a read picked in its first
+  eligible cycle is issued two cycles after its acceptance and commits four cycles later. A class
+  IN operation that no rule holds is picked in the cycle after its acceptance. If its tag bank
+  stalls in the issue cycle, an operation is not issued and stays eligible. The tests allow 4
+  cycles from acceptance to issue on top of the eligible cycles of the bound above, and two picks
+  of other classes after a class IN acceptance.
 - ``awl_data`` never releases a slot in the cycle of that slot's commit.
 - A returned entry sleeps with its reason. ``RET_SET_FULL``, ``RET_TRK_FULL`` and
   ``RET_LINE_BUSY`` wake on ``i_evt_trk_close``, ``RET_WB_FULL`` and ``RET_LINE_BUSY`` wake on
@@ -811,17 +865,24 @@ Trackers, write-back entries and memory (``awl_mshr``, ``awl_axi``)
   means the tracker is open, not sealed and has fewer than four readers. ``o_lk_wb_fwd_ok`` means a
   full-line entry whose B has not arrived. A read that finds a partial entry allocates a tracker
   with ``trk_wait_wb``, which sends its AR once the entry is freed. A read that finds a full-line
-  entry after its B is returned with ``RET_LINE_BUSY``. ``o_lk_held_ways`` are the ways of the set held by open
-  trackers.
+  entry after its B is returned with ``RET_LINE_BUSY``. ``o_lk_held_ways`` are the ways of the set
+  held by open trackers.
 - ``o_trk_free``, ``o_wb_free``, ``o_trk_sealed`` are registered state vectors.
 - A tracker is sealed when its fill has arrived (``i_fill_done_valid``), and closes on
   ``i_fill_closed_valid`` (the fill is written into the bank, or has no way). A failed fill with a
   way sends an ``OP_FILL_ERR`` operation through ``o_in_*`` and closes when that operation
   commits. ``o_evt_trk_close`` pulses for every close.
+- The slice gives no cycle bound from the last R beat of a fill to the close of its tracker. The
+  sealed trackers send their fill commands at most one per cycle in round-robin order, and a
+  tracker is picked within ``8 x ceil(TRACKERS / 8)`` commands. Its bank write then waits for every
+  command queued ahead of it in its bank, where a read response waits for room on the response
+  channel. Tests that bound a wake from a fill allow 32 cycles for the close, with the response
+  channel ready.
 - ``o_ar_*`` carries a tracker and line to ``awl_axi``, which keeps a per-ID FIFO of trackers
-  (depth ``TRACKERS / 16``), passes R beats to the fill buffers (``o_r_*``) and reports
-  ``o_fill_done_*`` after the second beat. The first beat of a burst is taken only while
-  ``i_fill_buf_busy[id]`` is low.
+  (depth ``ceil(TRACKERS / 16)``, 1 at the formal size, where only IDs 0 to 3 are used) and takes
+  an AR only while the FIFO of its ID has room. It passes R beats to the fill buffers (``o_r_*``)
+  and reports ``o_fill_done_*`` after the second beat. The first beat of a burst is taken only
+  while ``i_fill_buf_busy[id]`` is low.
 - A write-back entry issues AW (``o_aw_*``) once ``i_wb_ready_valid`` has marked its data present.
   ``awl_axi`` reads the line store for W (``o_ls_rd_*``, data one cycle later) and reports B by
   ``o_b_*``. The entry is freed after its B when its forward count is zero, with a pulse on
