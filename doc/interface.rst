@@ -598,13 +598,13 @@ Errors
 
 Error injection registers (``INJECT``) corrupt the next data bank write (one or two data bits of
 word 0) or the next tag row write (the tag parity bit of the written way), so that each path above
-can be tested. A data injection is taken by the first data bank write granted after the bit is set,
-which can be a fill or the write of another request, and the bit reads as clear in an access whose
-setup phase is in the second cycle after that grant or later. The slice gives no bound from a
-write's completion to the clear, because the bank write waits for the commands queued ahead of it
-in its bank, and a read response among them waits for room on the response channel. The tests
-poll for ``2 x BANK_Q_DEPTH + 4`` cycles after the completion of the write, with the response
-channel ready.
+can be tested. A data injection is taken by the first data bank write after the bit is set, which
+can be a fill or the write of another request. A fill or full-line write takes it when its bank
+write is granted and a partial write at its merge, and the bit reads as clear from the second cycle
+after that (the cycle of the setup phase of a read). The slice gives no bound from a write's
+completion to the clear, because the bank write waits for the commands queued ahead of it in its
+bank, and a read response among them waits for room on the response channel. The tests poll for
+``2 x BANK_Q_DEPTH + 4`` cycles after the completion of the write, with the response channel ready.
 
 Reset
 =====
