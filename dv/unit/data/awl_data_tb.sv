@@ -189,6 +189,7 @@ module awl_data_tb
   int seen_write_after_pop;  // fill write granted in the cycle after the last command ahead left
   int seen_reset_pending;  // reset with a fill bank write still due
   int seen_reset_ready;  // reset in the cycle a fill write becomes ready
+  int seen_close_exact;  // fill closes checked against their earliest cycle
 
   function automatic void fail(string message);
     errors++;
@@ -266,6 +267,10 @@ module awl_data_tb
     line_data_t data;
     int due;
     int beats;
+    int accepted;  // cycle of the fill command handshake
+    int ahead;  // commands in the bank queue at the accept
+    int popped;  // of those, the ones that have left
+    int clear;  // cycle in which the last of them left, -1 until then
   } tracker_t;
   tracker_t trk[TRACKERS];
   int id_open[FILL_BUFS];  // tracker with beat 0 sent, -1 if none
@@ -315,6 +320,12 @@ module awl_data_tb
   int pipe_bank_q[$];
   int pipe_due_q[$];
   bit use_pipe;
+
+  // Bank pops, recovered from the registered free count and the commands pushed.
+  int free_prev[DATA_BANKS];
+  int pushes_prev[DATA_BANKS];
+  bit pops_known;
+  bit close_exact;  // every fill close must come in its earliest cycle
 
   // Stimulus controls.
   bit random_on;
@@ -769,6 +780,7 @@ module awl_data_tb
     end
 
     if (rst_n) begin
+      track_pops();
       check_responses();
       check_slots();
       check_fills();
@@ -918,6 +930,7 @@ module awl_data_tb
       fail($sformatf("close of tracker %0d without a fill", t));
       return;
     end
+    check_close_time(t);
     if (trk[t].has_way) begin
       key = trk[t].set * WAYS + trk[t].way;
       row_lock[key] = 1'b0;
@@ -935,6 +948,68 @@ module awl_data_tb
     closes_owed--;
     seen_fills++;
     checks++;
+  endfunction
+
+  // FILL CLOSE TIME
+  // A fill write is ready in the cycle after its command is accepted and every command that was
+  // queued in its bank at the accept has left. It is granted no earlier, and its close follows
+  // the grant by one cycle. A close without a bank write follows the accept by one cycle.
+  function automatic void note_pop(int bank, int pop_cycle);
+    for (int i = 0; i < TRACKERS; i++) begin
+      if (trk[i].open && trk[i].sent && trk[i].has_way && !trk[i].err &&
+          trk[i].set % DATA_BANKS == bank && trk[i].popped < trk[i].ahead &&
+          pop_cycle >= trk[i].accepted) begin
+        trk[i].popped++;
+        if (trk[i].popped == trk[i].ahead) trk[i].clear = pop_cycle;
+      end
+    end
+  endfunction
+
+  function automatic void track_pops();
+    int pops;
+    for (int b = 0; b < DATA_BANKS; b++) begin
+      if (pops_known) begin
+        pops = int'(bank_q_free[b]) - free_prev[b] + pushes_prev[b];
+        if (pops < 0 || pops > 1)
+          fail($sformatf("bank %0d free count implies %0d pops in one cycle", b, pops));
+        else if (pops == 1) note_pop(b, cycle - 1);
+      end
+      free_prev[b]   = int'(bank_q_free[b]);
+      pushes_prev[b] = bank_pushes_last[b];
+    end
+    pops_known = 1'b1;
+  endfunction
+
+  function automatic void check_close_time(int t);
+    int earliest;
+    if (!trk[t].has_way || trk[t].err) begin
+      if (cycle != trk[t].accepted + 1)
+        fail($sformatf(
+             "close of tracker %0d without a bank write %0d cycles after its accept",
+             t,
+             cycle - trk[t].accepted
+             ));
+      return;
+    end
+    if (trk[t].clear < 0) begin
+      fail($sformatf(
+           "close of tracker %0d with %0d of %0d bank commands ahead still queued",
+           t,
+           trk[t].ahead - trk[t].popped,
+           trk[t].ahead
+           ));
+      return;
+    end
+    earliest = trk[t].clear + 2;
+    if (cycle < earliest)
+      fail($sformatf(
+           "close of tracker %0d in cycle %0d, before its earliest cycle %0d", t, cycle, earliest));
+    else if (close_exact) begin
+      if (cycle != earliest)
+        fail($sformatf(
+             "close of tracker %0d in cycle %0d, expected in cycle %0d", t, cycle, earliest));
+      seen_close_exact++;
+    end
   endfunction
 
   // LINE STORE CHECK
@@ -1076,6 +1151,10 @@ module awl_data_tb
       if (r_valid && r_beat && r_id == fill.buf_id) seen_fill_beat1++;
       t = fill_q.pop_front();
       trk[t].sent = 1'b1;
+      trk[t].accepted = cycle;
+      trk[t].ahead = BANK_Q_DEPTH - int'(bank_q_free[trk[t].set%DATA_BANKS]);
+      trk[t].popped = 0;
+      trk[t].clear = (trk[t].ahead == 0) ? cycle : -1;
       id_draining[t%FILL_BUFS] = 1'b1;
       closes_owed++;
     end
@@ -1521,6 +1600,7 @@ module awl_data_tb
     int start_older;
     int start_after_accept;
     int start_after_pop;
+    int start_exact;
     int tag;
     $display("test: fill commands and fill writes against pops of their bank");
     start_last = seen_accept_pop_last;
@@ -1528,12 +1608,16 @@ module awl_data_tb
     start_older = seen_older_one_pop;
     start_after_accept = seen_write_after_accept;
     start_after_pop = seen_write_after_pop;
+    start_exact = seen_close_exact;
     tag = TAGS + 40;
     for (int reads = 0; reads < 7; reads++) begin
       for (int latency = 0; latency < 8; latency++) begin
         for (int dirty = 0; dirty < 2; dirty++) begin
+          // The bank has nothing else to do, so every close must come in its earliest cycle.
+          close_exact = 1'b1;
           fill_behind_reads((reads + latency) % DATA_BANKS, reads, dirty[0], latency, tag++);
           wait_quiet(4000);
+          close_exact = 1'b0;
           add_step(D_READ, ((reads + latency) % DATA_BANKS) * WAYS, '0, '0, '0, 0);
           wait_quiet(2000);
         end
@@ -1555,6 +1639,13 @@ module awl_data_tb
       fail("no fill write granted in the cycle after its accept");
     if (seen_write_after_pop == start_after_pop)
       fail("no fill write granted in the cycle after the last command ahead of it left");
+    $display("  closes in their earliest cycle %0d", seen_close_exact - start_exact);
+    if (seen_close_exact - start_exact != 7 * 8 * 2)
+      fail($sformatf(
+           "%0d fill closes checked against their earliest cycle, expected %0d",
+           seen_close_exact - start_exact,
+           7 * 8 * 2
+           ));
   endtask
 
   // Two read misses to one bank, in two ways of one set at the small size and in two sets of the
@@ -1787,6 +1878,7 @@ module awl_data_tb
     pipe_due_q.delete();
     steps.delete();
     closes_owed = 0;
+    pops_known = 1'b0;
     rsp_mid = 1'b0;
     inj_kind = 0;
   endtask
@@ -1827,6 +1919,7 @@ module awl_data_tb
     backpressure = 0;
     stall_long = 1'b0;
     err_rsp_on = 1'b0;
+    close_exact = 1'b0;
     first_beats_first = 1'b0;
     axi_latency_min = 2;
     axi_latency_max = 60;
