@@ -306,6 +306,14 @@ so write-back data is also checked when a line is read back from memory later. T
 driven in the cycle after its read and random data in every other cycle, and every release must
 name the slot read in the cycle before.
 
+Fill closes are checked for their cycle as well. The testbench recovers the pops of each bank from
+``o_bank_q_free`` and the commands that it pushed, and it notes for every fill command the number
+of commands queued in its bank at the accept (eight minus the free count). A close without a
+bank write must come in the cycle after its accept. A close with a bank write must wait until all
+of those commands have left, and it must not come before the second cycle after the later of the
+accept and the last of their pops, which is where a write granted at the earliest closes. A pop
+count of more than one per cycle, or a negative one, also fails.
+
 The configurations are:
 
 .. list-table::
@@ -377,7 +385,9 @@ Coverage is not collected in the four macro configurations.
        popped its last queued command, some in a cycle in which its bank popped with more left,
        and some fill write had one command ahead of it when that command left. It also fails
        unless some fill write was granted in the cycle after its accept and some in the cycle
-       after the last command ahead of it left, which a ready flag one cycle late never allows
+       after the last command ahead of it left, which a ready flag one cycle late never allows.
+       The bank has no other work here, so each of the 112 closes must come exactly in its
+       earliest cycle
    * - fill pairs
      - 64 pairs of read misses to one bank (two ways of one set at the small size, two sets of the
        bank at full size), behind 0 to 2 reads of the bank. Every second pair is followed by four
@@ -469,6 +479,11 @@ a cycle with a beat (section "Unit testbench" above). The six ``wdata`` rows are
 two-slot configurations were added. At one slot the random test made 3,366 reads, and 1,338
 writes went into the slot in the cycle after its read.
 
+With the fill close time check, all nine configurations were run again with seed 1 and coverage
+(``JOBS=2 dv/run_tests.sh unit/data``) and gave the counts and rates of the table. In ``full``,
+``small`` and ``small_macro`` the fill pops test checked its 112 closes against their earliest
+cycle. The runs with other seeds below were made before that check and were not repeated.
+
 With ``SEED=2`` the ``small`` configuration passed its 15 tests (0.500 lines per cycle) and
 ``wdata`` its two. The four one-slot and two-slot configurations also passed with ``SEED=2`` and
 ``SEED=3``, with the same three skips at one slot. Seed 4 in these four, seeds 3 and 4 in the
@@ -545,6 +560,116 @@ copies are not kept.
        first read, cycle 8. The slot read test also failed in both configurations. No assertion
        fired. ``wdata`` and ``wdata_two`` passed on the same copy
      - not run
+
+Fill flag and bank load faults
+------------------------------
+
+The ready and waiting flags of ``awl_data_fill`` (``ready_r``, ``wait_r``) are registered from the
+next buffer state. A fault that moved one of them by a cycle was seen only by
+``p_ready_registered``, so we planted the faults below. They are deliberate test faults, each
+applied to a copy of the RTL, never to the working tree or as a switch in the product,
+and the copies are not kept. Each copy ran the ``small`` configuration with seed 1 and without
+coverage, three times: with assertions on and with assertions off on the testbench before the
+close time check (section "Unit testbench"), and with assertions off on the testbench with it.
+"Caught before" gives the first assertion of the first run and the first failing test and check
+of the second, and "caught after" those of the third. With assertions on, the simulation stops at
+the first assertion. Line numbers are those of the RTL of this release.
+
+Two of these faults cannot be seen at the ports. In the load cycle of a fill write, which is the
+cycle after its grant, ``load_r`` of the bank is set, so ``o_fill_ok`` is low and no fill write of
+the bank can be granted. The head cannot issue either, because a slot write needs ``grant_ok``
+and a read or line store read needs ``idle``, and a forward does not look at the flags. The grant
+has also cleared ``prefer_fill_r``. The ready and waiting flags of that bank and
+``prefer_fill_r`` are therefore not used in the load cycle. None of them feeds the buffer state or
+the queue, so the next cycle is the same with or without the fault. F1 changes the flags only in
+that cycle, and F4 changes ``prefer_fill_r`` only in that cycle. Both are equivalent at the ports,
+and we leave ``p_ready_registered`` as the only check of F1. Nothing checks F4. This follows from
+the RTL and agrees with the runs below, but it was not proved with eqy.
+
+F2 and F3 delay a fill write by one cycle and leave every line right. Their only effect at the
+ports is a close one cycle late, and with assertions off they passed all 15 tests before the
+close time check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Line
+     - Old text
+     - New text
+     - Caught before
+     - Caught after
+   * - F1, ready and waiting flags also high in the load cycle
+     - ``awl_data_fill.sv`` 116
+     - ``cmd_valid_r[buffer] && wr_pend_r[buffer] && !wr_gnt[buffer] &&``
+     - ``cmd_valid_r[buffer] && wr_pend_r[buffer] &&``
+     - ``p_ready_registered`` in ECC. Assertions off: not caught
+     - not caught, equivalent at the ports
+   * - F2, ready one cycle late after the last pop ahead
+     - ``awl_data_fill.sv`` 118
+     - ``(older_r[buffer] == BANK_Q_CNT_W'(1) && i_bank_pop[bank_r[buffer]]));``
+     - ``(older_r[buffer] == BANK_Q_CNT_W'(1) && 1'b0));``
+     - ``p_ready_registered`` in victim order. Assertions off: not caught
+     - fill pops, close one cycle late
+   * - F3, ready one cycle late when accepted in the cycle of the last pop
+     - ``awl_data_fill.sv`` 111
+     - ``(i_bank_count[accept_bank] == BANK_Q_CNT_W'(i_bank_pop[accept_bank]));``
+     - ``(i_bank_count[accept_bank] == '0);``
+     - ``p_ready_registered`` in fill pops. Assertions off: not caught
+     - fill pops, close one cycle late
+   * - F4, ``prefer_fill_r`` cleared in the load cycle instead of at the grant
+     - ``awl_data_bank.sv`` 358
+     - ``if (i_fill_gnt) begin``
+     - ``if (load_fill_r) begin``
+     - not caught, with assertions on or off
+     - not caught, equivalent at the ports
+   * - F5, waiting flag not raised by a fill that is ready at its accept
+     - ``awl_data_fill.sv`` 113
+     - ``wait_nxt[accept_bank] = 1'b1;``
+     - ``wait_nxt[accept_bank] = 1'b0;``
+     - ``p_fill_wait`` in ECC. Assertions off: random without stalls, response data
+     - the same
+   * - F6, beats of copy B swapped
+     - ``awl_data_fill.sv`` 194
+     - ``.o_rd_data(o_wr_data[beat*BEAT_W+:BEAT_W]),``
+     - ``.o_rd_data(o_wr_data[(BEATS-1-beat)*BEAT_W+:BEAT_W]),``
+     - no assertion. Assertions off: victim order, response data, and 9 other tests
+     - the same
+   * - F7, copy B read at the buffer of the reader pick
+     - ``awl_data_fill.sv`` 193
+     - ``.i_rd_addr(wr_idx),``
+     - ``.i_rd_addr(rd_idx),``
+     - no assertion. Assertions off: fill hold, response data, and 7 other tests
+     - the same
+   * - F8, bank write row of the picked reader's buffer
+     - ``awl_data_fill.sv`` 157
+     - ``assign o_wr_row  = row_r[wr_idx];``
+     - ``assign o_wr_row  = row_r[pick_buf_r];``
+     - no assertion. Assertions off: fill hold, W data, and 9 other tests
+     - the same
+   * - F9, fill loaded at the row of the queue head
+     - ``awl_data_bank.sv`` 268
+     - ``load_cmd_nxt.row = i_fill_row;``
+     - ``load_cmd_nxt.row = head.row;``
+     - no assertion. Assertions off: fill hold, response data, and 9 other tests
+     - the same
+   * - F10, commands ahead counted down by the pops of the bank of the presented command
+     - ``awl_data_fill.sv`` 304
+     - ``if (older_r[buffer] != '0 && i_bank_pop[bank_r[buffer]]) begin``
+     - ``if (older_r[buffer] != '0 && i_bank_pop[accept_bank]) begin``
+     - ``p_ready_registered`` in random without stalls. Assertions off: random with stalls only, W data at cycle 39,509
+     - random with stalls only, close with commands ahead still queued at cycle 38,465
+   * - F11, fill ready with two commands ahead when one of them pops
+     - ``awl_data_fill.sv`` 117
+     - ``((older_r[buffer] == '0) ||``
+     - ``((older_r[buffer] == '0) || (older_r[buffer] == BANK_Q_CNT_W'(2) &&
+       i_bank_pop[bank_r[buffer]]) ||``
+     - ``p_ready_registered`` in victim order. Assertions off: fill pops, W data, and random with stalls
+     - victim order, close with a command ahead still queued, then fill pops and both random
+       tests
+
+With the close time check the unchanged RTL passes its 15 tests in ``small``, and all 112 closes
+of the fill pops test come in their earliest cycle.
 
 Line buffers in RAM
 ===================
