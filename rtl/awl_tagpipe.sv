@@ -111,7 +111,7 @@ module awl_tagpipe
   pipe_op_t                    p1_op_r;
   logic       [ SET_IDX_W-1:0] p1_set_r;
   logic       [TAG_BANK_W-1:0] p1_bank_r;
-  logic       [      WAYS-1:0] p1_way_mask_r;
+  logic       [      WAYS-1:0] p1_way_mask_r;  // mask bits at or above WAYS are dropped
   enf_mode_e                   p1_mode_r;
   logic                        p1_no_alloc_r;
   resv_hold_t                  p1_resv_r;
@@ -648,6 +648,22 @@ module awl_tagpipe
     p4_cand_r        <= dec_cand;
   end
 
+  // Carry the whole mask as issued from P1 to P4, so that the mask checks do not rely on the
+  // truncated copy of the pipeline.
+  logic      [3:0][MAX_WAYS-1:0] entry_mask_r;
+  enf_mode_e [3:0]               entry_mode_r;
+  logic                          alloc_allowed;
+  logic                          mask_has_way;
+
+  always_ff @(posedge i_clk) begin
+    entry_mask_r <= {entry_mask_r[2:0], i_part_entry.way_mask};
+    entry_mode_r <= {entry_mode_r[2:0], i_part_entry.mode};
+  end
+
+  assign mask_has_way = (entry_mode_r[3] == ENF_OFF) || (entry_mask_r[3][WAYS-1:0] != '0);
+  assign alloc_allowed = (int'(o_commit.way) < WAYS) &&
+      ((entry_mode_r[3] == ENF_OFF) || entry_mask_r[3][o_commit.way]);
+
   // Own view of the ways held by trackers, from allocations until the tracker is seen free.
   logic [TRACKERS-1:0]                view_valid_r;
   logic [TRACKERS-1:0][SET_IDX_W-1:0] view_set_r;
@@ -755,6 +771,19 @@ module awl_tagpipe
   endproperty
   assert property (p_alloc_in_candidates)
   else $error("awl_tagpipe: allocation outside the candidate ways");
+
+  property p_alloc_in_mask;
+    @(posedge i_clk) disable iff (!i_rst_n) (commit_live && o_commit.occ_inc) |-> alloc_allowed;
+  endproperty
+  assert property (p_alloc_in_mask)
+  else $error("awl_tagpipe: allocation into way %0d, outside the way mask", o_commit.way);
+
+  property p_set_full_has_way;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (o_commit.valid && o_commit.ret && (o_commit.reason == RET_SET_FULL)) |-> mask_has_way;
+  endproperty
+  assert property (p_set_full_has_way)
+  else $error("awl_tagpipe: set full returned for a mask with no way below WAYS");
 
   property p_one_tracker_per_way;
     @(posedge i_clk) disable iff (!i_rst_n) !view_clash;

@@ -1556,6 +1556,84 @@ module awl_tagpipe_tb
     finish_test("parity");
   endtask
 
+  // Way mask bits at or above WAYS, which only a reduced size can hold.
+  task automatic test_mask_above_ways();
+    logic     [MAX_WAYS-1:0] above;
+    logic     [    WAYS-1:0] ways_seen;
+    int                      id;
+    int                      set;
+    int                      empty_pids[3];
+    pipe_op_t                op;
+    commit_t                 c;
+    start_test();
+    above = ~MAX_WAYS'((1 << WAYS) - 1);
+    empty_pids = '{1, 2, 5};
+    part_table[1].mode = ENF_MASK;
+    part_table[1].way_mask = above;
+    part_table[2].mode = ENF_QUOTA;
+    part_table[2].way_mask = above;
+    part_table[5].mode = ENF_QUOTA;
+    part_table[5].way_mask = above;
+    flag_at_max[5] = 1'b1;
+    part_table[3].mode = ENF_MASK;
+    part_table[3].way_mask = above | MAX_WAYS'(2);
+    part_table[4].mode = ENF_OFF;
+    part_table[4].way_mask = above;
+
+    // no way below WAYS: misses do not allocate and are never set full
+    foreach (empty_pids[i]) begin
+      set = (1 + i) % SETS;
+      id  = push_op(make_op(OP_READ, 100, set, empty_pids[i]), cycle);
+      drain(400);
+      c = result_of[id];
+      if (c.ret || !c.trk_alloc || c.trk_has_way || c.occ_inc) begin
+        fail($sformatf("pid %0d: read miss allocated or was returned", empty_pids[i]));
+      end
+      id = push_op(make_op(OP_WRITE_FULL, 101, set, empty_pids[i]), cycle);
+      drain(400);
+      c = result_of[id];
+      if (c.ret || !c.store_from_slot || c.wb_kind != WB_THROUGH || c.occ_inc) begin
+        fail($sformatf("pid %0d: write miss allocated or was returned", empty_pids[i]));
+      end
+      op = make_op(OP_WRITE_FULL, 102, set, empty_pids[i]);
+      op.cls = CLS_ST;
+      op.stash = 1'b1;
+      id = push_op(op, cycle);
+      drain(400);
+      c = result_of[id];
+      if (c.ret || !c.store_from_slot || c.occ_inc) begin
+        fail($sformatf("pid %0d: stash miss allocated or was returned", empty_pids[i]));
+      end
+    end
+
+    // way 1 and the bits above: every allocation lands in way 1
+    set = 4 % SETS;
+    for (int i = 0; i < WAYS + 2; i++) begin
+      id = push_op(make_op(OP_READ, 110 + i, set, 3), cycle);
+      drain(400);
+      c = result_of[id];
+      if (c.ret || !c.occ_inc || int'(c.way) != 1) begin
+        fail($sformatf("pid 3: miss %0d allocated way %0d, ret %0b", i, c.way, c.ret));
+      end
+    end
+
+    // enforcement off ignores the mask
+    set = 5 % SETS;
+    ways_seen = '0;
+    for (int i = 0; i < WAYS; i++) begin
+      id = push_op(make_op(OP_READ, 130 + i, set, 4), cycle);
+      drain(400);
+      c = result_of[id];
+      if (c.ret || !c.occ_inc) fail($sformatf("pid 4: miss %0d did not allocate", i));
+      else ways_seen[c.way[$clog2(WAYS)-1:0]] = 1'b1;
+    end
+    if (ways_seen != '1) fail($sformatf("pid 4: misses filled ways %b", ways_seen));
+
+    settle();
+    check_arrays();
+    finish_test("mask_above_ways");
+  endtask
+
   // Random operations over few lines, with random tables and unit behaviour.
   task automatic test_random(input int ops, input int tags, input logic one_bank,
                              input string name);
@@ -1690,6 +1768,7 @@ module awl_tagpipe_tb
       test_set_full();
       test_merge();
       test_parity();
+      if (WAYS < MAX_WAYS) test_mask_above_ways();
       test_random(RANDOM_OPS, 8, 1'b0, "random_few_lines");
       test_random(RANDOM_OPS, 32, 1'b0, "random_more_lines");
       test_random(RANDOM_OPS / 2, 8, 1'b1, "random_one_tag_bank");
