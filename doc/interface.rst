@@ -503,6 +503,14 @@ A miss that does not allocate (no-allocate policy, quota with no own line, or an
 still served. A read is answered from the fill buffer, a full-line write is written through to
 memory, and a partial write is written around.
 
+The way mask has 16 bits at every size, and bit ``w`` allows way ``w``. Bits at or above ``WAYS``
+are ignored. They matter only in builds with fewer than 16 ways, such as the small test
+configuration and the formal build. A mask with no bit set below ``WAYS`` is an empty mask. In
+way-mask and quota modes a miss of its partition does not allocate and is served as above at once,
+because an empty mask is not a set whose candidate ways are all held. A mask with bits set both
+below and above ``WAYS`` allocates only into its ways below ``WAYS``. What the mask registers read
+back is given in the register map document (section "Partition staging").
+
 Victim choice
 -------------
 

@@ -25,6 +25,8 @@ entry in one cycle. Two combinational read ports are provided:
      - APB reads of the live entry and the counter
 
 The mode field is stored as written. A mode of 3 is left for the tag pipeline to treat as quota.
+The way mask is also stored whole, all 16 bits, and the tag pipeline drops the bits at or above
+``WAYS`` when it registers its snapshot.
 
 Occupancy
 =========

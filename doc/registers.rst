@@ -288,6 +288,11 @@ behind the commit returns the new live values. A staged mode of 3 reads back as 
 and is applied, and read back in ``PART_LIVE_CFG``, as 2. Likewise a ``CTRL.STASH_MODE`` of 3 reads
 back as 3 and acts as 2.
 
+``PART_MASK`` and ``PART_LIVE_MASK`` read back all 16 bits as written, also in a build with fewer
+than 16 ways, and reset to 0x0000FFFF at every size. Bits at or above ``WAYS`` are stored but
+never allow a way (slice interface document, section "Partitions"). We kept the written value so
+that a read after a write returns what was written and the register header holds at every size.
+
 The staged maximum is 16 bits, so the largest quota is 65,535 lines, more than the 32,768 lines of
 the full slice. The reset maximum therefore never limits a partition.
 

@@ -147,6 +147,10 @@ The outcomes are those of the slice interface document. The unit adds these rule
 - A maintenance operation on a held way is returned with ``RET_LINE_BUSY`` whether or not the way
   matches.
 - Mode 3 of a partition entry is enforced as quota.
+- Way mask bits at or above ``WAYS`` are dropped when P1 registers the partition entry, so the
+  candidate ways, the empty-mask test (``base_any``) and the pick see only ways that exist. A miss
+  whose mask is left empty does not allocate. Were the dropped bits counted in ``base_any``, it
+  would find no candidate and be returned with ``RET_SET_FULL`` at every replay.
 
 Reservation
 -----------
@@ -214,6 +218,11 @@ Assertions
      - a parity repair changes exactly the way it reports
    * - ``p_alloc_in_candidates``
      - an allocation is within the candidate ways
+   * - ``p_alloc_in_mask``
+     - an allocation is into a way below ``WAYS`` that the partition entry as issued allows,
+       checked against the whole 16-bit mask carried from P1 to P4 beside the pipeline
+   * - ``p_set_full_has_way``
+     - ``RET_SET_FULL`` only for an entry in mode off or with a mask bit set below ``WAYS``
    * - ``p_one_tracker_per_way``
      - no allocation into a set and way that an open tracker holds, from the unit's own record of
        its allocations
@@ -263,10 +272,11 @@ records with the valid lines per owner.
      - initialization, same-set pairs at distances 1 to 5 (write hit then miss, miss then miss,
        miss then hit), the operation ahead taking the last write-back entry or tracker with a hit
        right behind, all ways held, merges with a fifth reader and a seal under a merge, parity
-       injection, random traffic over 8 and 32 tags, random traffic on one tag bank
+       injection, way masks with bits at or above ``WAYS``, random traffic over 8 and 32 tags,
+       random traffic on one tag bank
    * - ``wide``
      - 16, 16, 16, 8
-     - as ``small``
+     - as ``small``, without the masks above ``WAYS``, which 16 ways cannot hold
    * - ``formal_size``
      - 4, 4, 4, 4
      - as ``small``
@@ -278,6 +288,12 @@ records with the valid lines per owner.
 The lookup rate is measured over 5,500 cycles after 500 cycles of warm-up. The data bank queues are
 kept empty in these three tests, because the rate of the data banks is not the subject, and the
 data bank issue rule of ``awl_ingress`` is therefore not applied.
+
+In ``mask_above_ways`` three partitions have masks with bits only at or above ``WAYS``, one in
+way-mask mode and two in quota mode, below and at the maximum. A read, a full-line write and a
+full-line stash of each must miss without allocating and without being returned. A partition in
+way-mask mode with way 1 and the bits above must put all of ``WAYS + 2`` misses of one set into
+way 1, and a partition in mode off with the bits above must fill every way of a set.
 
 Results
 -------
