@@ -334,6 +334,24 @@ window check to P4 and P5, each made it fail too. On the RTL with compact window
 no tag change from the window, and taking the state of the oldest same-set entry instead of the
 newest, each made 22 of the 24 ``small`` tests fail.
 
+With the mask checks added (``p_alloc_in_mask``, ``p_set_full_has_way`` and ``mask_above_ways``)
+we ran ``dv/unit/tagpipe/run.sh`` with seed 1 again. All 80 tests passed, 25 in each of ``small``
+and ``formal_size``, 24 in ``wide`` and 6 in ``full``. These top-level tests passed as well
+(``dv/run_tests.sh``, 15 runs): ``part_mode_changes`` with seeds 1 and 2, ``part_commit_atomic``,
+``part_no_allocation``, ``corner_mask_shrink``, ``victim_quota`` in both configurations,
+``victim_tiers_traffic`` with seeds 1 and 2, ``stash_quota_hints``, ``registers`` and
+``random_traffic`` with seeds 1 to 4. Two faults were put into copies of the RTL, one at a time,
+and run in ``small``:
+
+- ``base_any`` also set by mask bits at or above ``WAYS``. ``mask_above_ways`` failed on
+  ``RET_SET_FULL`` against the model, and ``p_set_full_has_way`` fired. With ``mask_above_ways``
+  left out, ``random_few_lines`` failed too and kept replaying until the run was stopped. Its
+  random masks always have a bit below ``WAYS`` or none at all, so it can only have reached the
+  fault through a quota partition at its maximum with no own line in the set.
+- every way allowed in every mode. ``mask_above_ways`` failed against the model, and
+  ``p_alloc_in_mask`` fired. ``p_alloc_in_candidates`` cannot see this fault, because the
+  candidates are built from the same allowed ways.
+
 Size
 ====
 
