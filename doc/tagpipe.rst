@@ -146,6 +146,10 @@ The outcomes are those of the slice interface document. The unit adds these rule
 - A maintenance operation on a held way is returned with ``RET_LINE_BUSY`` whether or not the way
   matches.
 - Mode 3 of a partition entry is enforced as quota.
+- Way mask bits at or above ``WAYS`` are dropped when P1 registers the partition entry, so the
+  candidate ways, the empty-mask test (``base_any``) and the pick see only ways that exist. A miss
+  whose mask is left empty does not allocate. Were the dropped bits counted in ``base_any``, it
+  would find no candidate and be returned with ``RET_SET_FULL`` at every replay.
 
 Reservation
 -----------
@@ -216,6 +220,11 @@ Assertions
      - a parity repair changes exactly the way it reports
    * - ``p_alloc_in_candidates``
      - an allocation is within the candidate ways
+   * - ``p_alloc_in_mask``
+     - an allocation is into a way below ``WAYS`` that the partition entry as issued allows,
+       checked against the whole 16-bit mask carried from P1 to P4 beside the pipeline
+   * - ``p_set_full_has_way``
+     - ``RET_SET_FULL`` only for an entry in mode off or with a mask bit set below ``WAYS``
    * - ``p_one_tracker_per_way``
      - no allocation into a set and way that an open tracker holds, from the unit's own record of
        its allocations
@@ -265,10 +274,11 @@ records with the valid lines per owner.
      - initialization, same-set pairs at distances 1 to 5 (write hit then miss, miss then miss,
        miss then hit), the operation ahead taking the last write-back entry or tracker with a hit
        right behind, all ways held, merges with a fifth reader and a seal under a merge, parity
-       injection, random traffic over 8 and 32 tags, random traffic on one tag bank
+       injection, way masks with bits at or above ``WAYS``, random traffic over 8 and 32 tags,
+       random traffic on one tag bank
    * - ``wide``
      - 16, 16, 16, 8
-     - as ``small``
+     - as ``small``, without the masks above ``WAYS``, which 16 ways cannot hold
    * - ``formal_size``
      - 4, 4, 4, 4
      - as ``small``
@@ -280,6 +290,12 @@ records with the valid lines per owner.
 The lookup rate is measured over 5,500 cycles after 500 cycles of warm-up. The data bank queues are
 kept empty in these three tests, because the rate of the data banks is not the subject, and the
 data bank issue rule of ``awl_ingress`` is therefore not applied.
+
+In ``mask_above_ways`` three partitions have masks with bits only at or above ``WAYS``, one in
+way-mask mode and two in quota mode, below and at the maximum. A read, a full-line write and a
+full-line stash of each must miss without allocating and without being returned. A partition in
+way-mask mode with way 1 and the bits above must put all of ``WAYS + 2`` misses of one set into
+way 1, and a partition in mode off with the bits above must fill every way of a set.
 
 Results
 -------
@@ -319,6 +335,24 @@ a tie. On the final RTL, dropping the write-back line check of the window, and s
 window check to P4 and P5, each made it fail too. On the RTL with compact window entries, taking
 no tag change from the window, and taking the state of the oldest same-set entry instead of the
 newest, each made 22 of the 24 ``small`` tests fail.
+
+With the mask checks added (``p_alloc_in_mask``, ``p_set_full_has_way`` and ``mask_above_ways``)
+we ran ``dv/unit/tagpipe/run.sh`` with seed 1 again. All 80 tests passed, 25 in each of ``small``
+and ``formal_size``, 24 in ``wide`` and 6 in ``full``. These top-level tests passed as well
+(``dv/run_tests.sh``, 15 runs): ``part_mode_changes`` with seeds 1 and 2, ``part_commit_atomic``,
+``part_no_allocation``, ``corner_mask_shrink``, ``victim_quota`` in both configurations,
+``victim_tiers_traffic`` with seeds 1 and 2, ``stash_quota_hints``, ``registers`` and
+``random_traffic`` with seeds 1 to 4. Two faults were put into copies of the RTL, one at a time,
+and run in ``small``:
+
+- ``base_any`` also set by mask bits at or above ``WAYS``. ``mask_above_ways`` failed on
+  ``RET_SET_FULL`` against the model, and ``p_set_full_has_way`` fired. With ``mask_above_ways``
+  left out, ``random_few_lines`` failed too and kept replaying until the run was stopped. Its
+  random masks always have a bit below ``WAYS`` or none at all, so it can only have reached the
+  fault through a quota partition at its maximum with no own line in the set.
+- every way allowed in every mode. ``mask_above_ways`` failed against the model, and
+  ``p_alloc_in_mask`` fired. ``p_alloc_in_candidates`` cannot see this fault, because the
+  candidates are built from the same allowed ways.
 
 Size
 ====
