@@ -89,7 +89,7 @@ module awl_axi
   localparam int AR_PAY_W = AXI_ID_W + LINE_W;
   localparam int AW_PAY_W = WB_IDX_W + LINE_W;
   localparam int W_PAY_W = BEAT_W + BEAT_BYTES + 1;
-  localparam int W_SLOTS = 3;  // line store read latency plus the output register
+  localparam int W_SLOTS = 3;  // reads in flight plus beats held, for one beat per cycle
   localparam int W_SLOT_CNT_W = 2;
   localparam int W_SKID_DEPTH = 2;
   localparam int W_SKID_CNT_W = $clog2(W_SKID_DEPTH + 1);
@@ -211,7 +211,7 @@ module awl_axi
       assign push = ar_push && (ar_id == AXI_ID_W'(id));
       assign pop  = r_take_last && (i_axi_rid == AXI_ID_W'(id));
 
-      // The count is not needed, because full and empty come from the FIFO itself.
+      // Count output left open
       /* verilator lint_off PINCONNECTEMPTY */
       awl_fifo #(
           .WIDTH(TRK_HI_W),
@@ -562,6 +562,7 @@ module awl_axi
   endproperty
   assert property (p_rlast_second_beat)
   else $error("awl_axi: RLAST not on the second beat");
+
   property p_rready_strict;
     @(posedge i_clk) disable iff (!i_rst_n)
     o_axi_rready |-> (r_burst_r[i_axi_rid] || !i_fill_buf_busy[i_axi_rid]);
@@ -574,6 +575,36 @@ module awl_axi
   endproperty
   assert property (p_second_beat_taken)
   else $error("awl_axi: second R beat refused");
+
+  // ARs on the port per ID
+  // The tracker FIFO is pushed when the request enters the skid buffer, so it cannot show that
+  // the AR has left on the port before its data comes back.
+  localparam int AR_OUT_W = TRK_IDX_W + 1;
+  logic [AXI_IDS-1:0][AR_OUT_W-1:0] ar_out_r;  // ARs sent minus bursts completed
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_out_r <= '0;
+    end else begin
+      for (int id = 0; id < AXI_IDS; id++) begin
+        ar_out_r[id] <= ar_out_r[id]
+            + AR_OUT_W'(o_axi_arvalid && i_axi_arready && (o_axi_arid == AXI_ID_W'(id)))
+            - AR_OUT_W'(r_take_last && (i_axi_rid == AXI_ID_W'(id)));
+      end
+    end
+  end
+
+  property p_r_after_ar;
+    @(posedge i_clk) disable iff (!i_rst_n) r_take |-> (ar_out_r[i_axi_rid] != '0);
+  endproperty
+  assert property (p_r_after_ar)
+  else $error("awl_axi: R beat of ID %0d before its AR left on the port", i_axi_rid);
+
+  property p_fill_done_last_beat;
+    @(posedge i_clk) disable iff (!i_rst_n) o_fill_done_valid |-> (o_r_valid && o_r_beat);
+  endproperty
+  assert property (p_fill_done_last_beat)
+  else $error("awl_axi: fill report without the second beat");
 `endif
 
 endmodule

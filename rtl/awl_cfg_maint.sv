@@ -258,6 +258,34 @@ module awl_cfg_maint
   endproperty
   assert property (p_issue_count)
   else $error("awl_cfg_maint: walk issued %0d operations", issued_r);
+
+  property p_cursor_in_range;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    o_mt_valid |-> ((32'(set_r) < SETS) && (32'(way_r) < WAYS));
+  endproperty
+  assert property (p_cursor_in_range)
+  else $error("awl_cfg_maint: operation for set %0d way %0d", set_r, way_r);
+
+  property p_walk_after_init;
+    @(posedge i_clk) disable iff (!i_rst_n) o_mt_valid |-> i_init_done;
+  endproperty
+  assert property (p_walk_after_init)
+  else $error("awl_cfg_maint: operation issued during the tag init walk");
+
+  logic [WB_ENTRIES-1:0] flush_added;  // entries that would join the flush set
+  assign flush_added = pending_nxt & ~pending_r;
+
+  property p_flush_set_shrinks;
+    @(posedge i_clk) disable iff (!i_rst_n) (state_r == MT_FLUSH) |-> (flush_added == '0);
+  endproperty
+  assert property (p_flush_set_shrinks)
+  else $error("awl_cfg_maint: write-back entry added to the flush set after the last commit");
+
+  property p_finish_ends_command;
+    @(posedge i_clk) disable iff (!i_rst_n) o_finish |=> (state_r == MT_IDLE);
+  endproperty
+  assert property (p_finish_ends_command)
+  else $error("awl_cfg_maint: command still busy after its completion");
 `endif
 
 endmodule

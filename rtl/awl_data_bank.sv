@@ -289,8 +289,8 @@ module awl_data_bank
   assign load_read = load_r && !load_fill_r && (load_cmd_r.kind == CMD_WR_PART);
   assign issue_read = issue_rsp || (o_store_req && i_store_gnt) || load_read;
 
-  // A write reports itself to the injection logic at its grant, so an injection is done as early
-  // as before the grant and load cycle, and the flip waits in the load register.
+  // A buffer write reports itself to the injection logic at its grant, one cycle before its SRAM
+  // request is loaded, and the flip waits in the load register until then.
   assign last_valid = stage_valid_r[LAST_STAGE];
   assign last_cmd = stage_cmd_r[LAST_STAGE];
   assign merge_now = last_valid && (last_cmd.kind == CMD_WR_PART);
@@ -580,6 +580,12 @@ module awl_data_bank
   endproperty
   assert property (p_rsp_pop_valid)
   else $error("awl_data_bank: read result taken while empty");
+
+  property p_merge_owns_bank;
+    @(posedge i_clk) disable iff (!i_rst_n) merge_hold_r |-> !(issue_head || i_fill_gnt);
+  endproperty
+  assert property (p_merge_owns_bank)
+  else $error("awl_data_bank: SRAM command issued during a read-modify-write");
 `endif
 
 endmodule

@@ -404,6 +404,12 @@ module awl_data_fill
   endproperty
   assert property (p_pick_after_accept)
   else $error("awl_data_fill: reader picked before its fill command was registered");
+
+  property p_command_holds_buffer;
+    @(posedge i_clk) disable iff (!i_rst_n) (cmd_valid_r & ~busy_r) == '0;
+  endproperty
+  assert property (p_command_holds_buffer)
+  else $error("awl_data_fill: fill command on a buffer that is not busy");
 `endif
 
 endmodule

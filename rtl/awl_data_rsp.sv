@@ -210,6 +210,20 @@ module awl_data_rsp
   endproperty
   assert property (p_one_take)
   else $error("awl_data_rsp: two sources taken in one cycle");
+
+  property p_err_data_zero;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (o_rsp_valid && (o_rsp_status == STATUS_ERR)) |-> (o_rsp_data == '0);
+  endproperty
+  assert property (p_err_data_zero)
+  else $error("awl_data_rsp: ERR response with data");
+
+  property p_status_legal;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    o_rsp_valid |-> (o_rsp_status inside {STATUS_OK, STATUS_ERR, STATUS_POISON});
+  endproperty
+  assert property (p_status_legal)
+  else $error("awl_data_rsp: response status %0d", o_rsp_status);
 `endif
 
 endmodule

@@ -90,6 +90,12 @@ module awl_mshr_pick #(
   endproperty
   assert property (p_valid_matches)
   else $error("awl_mshr_pick: valid disagrees with the requests");
+
+  property p_idx_in_range;
+    @(posedge i_clk) disable iff (!i_rst_n) o_valid |-> (32'(idx_padded) < N);
+  endproperty
+  assert property (p_idx_in_range)
+  else $error("awl_mshr_pick: picked padding requester %0d", idx_padded);
 `endif
 
 endmodule

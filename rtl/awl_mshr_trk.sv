@@ -321,9 +321,9 @@ module awl_mshr_trk
   assign o_evt_close = evt_close_r;
 
   // TRACKER FIELDS
-  // Only the allocated tracker loads the commit fields. A load into every free tracker switched
-  // most of the table whenever the commit bus changed. The enable is the decode that sets new_r,
-  // so it stays out of the next-state logic.
+  // Only the allocated tracker loads the commit fields, to keep the wide commit bus from toggling
+  // the field flops of every free tracker. The enable is the decode that sets new_r, which stays
+  // out of the next-state logic.
   assign fields_load = hit_alloc & ~open;
 
   always_ff @(posedge i_clk) begin
@@ -730,6 +730,20 @@ module awl_mshr_trk
   endproperty
   assert property (p_in_stable)
   else $error("awl_mshr_trk: invalidate changed while stalled");
+
+  logic [TRACKERS-1:0] count_legal;
+
+  always_comb begin
+    for (int t = 0; t < TRACKERS; t++) begin
+      count_legal[t] = !open[t] || ((count_r[t] != '0) && (count_r[t] <= FULL_COUNT));
+    end
+  end
+
+  property p_reader_count_range;
+    @(posedge i_clk) disable iff (!i_rst_n) count_legal == '1;
+  endproperty
+  assert property (p_reader_count_range)
+  else $error("awl_mshr_trk: open tracker with no reader or more than four");
 `endif
 
 endmodule

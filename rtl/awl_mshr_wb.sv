@@ -395,6 +395,12 @@ module awl_mshr_wb
   endproperty
   assert property (p_aw_stable)
   else $error("awl_mshr_wb: AW request changed while stalled");
+
+  property p_free_no_forwards;
+    @(posedge i_clk) disable iff (!i_rst_n) (busy | fwd_empty) == '1;
+  endproperty
+  assert property (p_free_no_forwards)
+  else $error("awl_mshr_wb: free entry with forwards outstanding");
 `endif
 
 endmodule

@@ -194,6 +194,14 @@ module awl_stash
   endproperty
   assert property (p_hint_stable)
   else $error("awl_stash: hint changed while stalled");
+
+  property p_merge_one_entry;
+    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        match
+    );
+  endproperty
+  assert property (p_merge_one_entry)
+  else $error("awl_stash: new hint matches more than one queued hint");
 `endif
 
 endmodule

@@ -101,6 +101,12 @@ module awl_fifo #(
   endproperty
   assert property (p_pointers_agree)
   else $error("awl_fifo: pointers disagree with count");
+
+  property p_count_in_range;
+    @(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= DEPTH;
+  endproperty
+  assert property (p_count_in_range)
+  else $error("awl_fifo: count %0d past the depth", count_r);
 `endif
 
 endmodule

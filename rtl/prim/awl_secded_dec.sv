@@ -54,6 +54,8 @@ module awl_secded_dec (
   always_comb begin
     assert final ($onehot0(data_flip))
     else $error("awl_secded_dec: more than one data bit corrected");
+    assert final (!(o_single && o_double))
+    else $error("awl_secded_dec: error reported as both correctable and uncorrectable");
   end
 `endif
 
