@@ -441,9 +441,10 @@ Where requests meet
      - sleeps until the tracker closes, then hits the installed line, or misses when the read did
        not allocate
    * - read to a line whose evicted dirty copy is in the write-back buffer (full line)
-     - answered from the write-back buffer without allocation, as long as that entry's B has not
-       arrived. After its B the entry takes no new forward, and the read is returned with
-       ``RET_LINE_BUSY`` and replays once the entry is freed.
+     - answered from the write-back buffer without allocation when its search in P1 finds that
+       entry's B not yet arrived. The forward can then commit up to three cycles after the B. A
+       read whose search finds the B arrived is returned with ``RET_LINE_BUSY`` and replays once
+       the entry is freed.
    * - read to a line with a partial write-around in the write-back buffer
      - a tracker is allocated, and its AXI read waits until that entry's B has arrived
    * - write or stash to a line in the write-back buffer
