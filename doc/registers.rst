@@ -321,7 +321,9 @@ later, in any order). When all ``SETS`` x ``WAYS`` have committed, it records th
 that are occupied at that commit, including one taken by that commit, and waits until each of them
 has been freed at least once. Entries allocated later do not hold it. It then clears ``BUSY``, sets
 ``DONE`` and ``IRQ_STATUS.MAINT_DONE``, and sets ``WR_ERR`` if a BRESP error arrived while the
-command ran (from the start to the completion). A reset drops the command.
+command ran, from the cycle after the access phase of the ``START`` write to the completion. An
+error that arrives in the access phase itself belongs to the writes before the command and is
+not counted. A reset drops the command.
 
 Completion bound
 ----------------
