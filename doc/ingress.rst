@@ -562,7 +562,8 @@ every 2.25 cycles and woke them. Of the 2.1 trackers kept for holders on average
 for a holder that was in P0 to P4 at the time and 0.4 for one that was woken and not yet issued,
 so a kept tracker waited 3.8 cycles rather than 1.9 for a holder that was already replaying.
 Since R never ran dry, these cycles only shortened the queue at the memory and cost no throughput
-in this test.
+in this test. Had the trackers been the limit, 2.1 kept trackers over a life of 140 cycles would
+have been worth 0.015 lines per cycle.
 Every cycle issued an operation (8,889 allocations and 11,111 returns with ``RET_TRK_FULL``, of
 which 8,470 were requests without a reservation refused while a tracker was free).
 
