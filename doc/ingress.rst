@@ -568,7 +568,10 @@ Every cycle issued an operation (8,889 allocations and 11,111 returns with ``RET
 which 8,470 were requests without a reservation refused while a tracker was free).
 
 The loss therefore lies in the tracker choice and the fill buffer per read ID, not in the
-reservation rule, and no ingress change was made. The figures of different RTL versions in this
+reservation rule, and no ingress change was made. As a check, we ran a scratch copy of the present
+RTL whose tracker pick starts after the tracker taken last, with the same probe. It gave 0.500
+lines per cycle with no refused beat, every AR 16 ARs after the last one of its ID and 2.25 kept
+trackers on average. That copy is not in the repository. The figures of different RTL versions in this
 test differ mainly by the tracker order that their warm-up leaves.
 
 Write data in RAM
