@@ -95,10 +95,10 @@ if [[ -f $known_file ]]; then
 fi
 
 # COMPILER CACHE
-# The unit builds recompile the same Verilator runtime, and the mutant copies of the tree rebuild
-# the top level with most of its generated files unchanged, so every C++ compile goes through
-# ccache where it is installed. The cache sits in the build folder of the tree that owns it, and
-# paths are hashed relative to the tree, so that the mutant copies share it.
+# The unit builds recompile the same Verilator runtime, and the unit builds of the mutant copies
+# of the tree recompile many unchanged generated files, so every C++ compile goes through ccache
+# where it is installed. The cache sits in the build folder of the tree that owns it, and paths
+# are hashed relative to the tree, so that the mutant copies share it.
 if command -v ccache >/dev/null; then
   export OBJCACHE=ccache CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache} CCACHE_BASEDIR=$PWD
   export CCACHE_NOHASHDIR=1 CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
@@ -118,18 +118,19 @@ export TB_CXX_OPT=${TB_CXX_OPT:--O1}
 # that every later build missed on the other.
 # DFG is off in the top-level builds, because it numbers its temporaries across the whole model,
 # so that a one-line fault that adds or removes one renumbers the rest, changes the model header,
-# and leaves a mutant row nothing to take from the compiler cache.
+# and leaves a mutant row no object to share with the build of make test.
 # Verilator writes the model in many files with no large function, and make compiles them on the
 # jobserver, the largest first, so that the build does not end on one long compile.
 build_top() {
   local config=$1 defines=$2 dir=$build/$1
   local make_flags=() objects lock cached=() fresh=()
-  # The mutant rows wait on this lock for the cache entries of the build.
+  # The mutant rows wait on this lock for the objects of the build.
   exec {lock}>"$dir.lock"
   flock "$lock"
   [[ -n $TB_CXX_OPT ]] && make_flags=("OPT_FAST=$TB_CXX_OPT" "OPT_GLOBAL=$TB_CXX_OPT")
   mkdir -p "$dir"
   rm -f "$dir/ccache.log"
+  printf '%s\n' "$TB_CXX_OPT" "$(c++ --version | head -n 1)" >"$dir/compiler"
   [[ -n ${OBJCACHE:-} ]] && export CCACHE_STATSLOG=$PWD/$dir/ccache.log
   # shellcheck disable=SC2086
   verilator --cc --exe --main --timing --assert $coverage -O2 -fno-dfg --output-groups 0 \
@@ -142,10 +143,10 @@ build_top() {
   mapfile -t cached <<<"$objects"
 
   # FRESH FILES
-  # A mutant copy names in TB_REFERENCE the build folder of the make test that filled the cache.
-  # A file that differs from that build's copy, or every file once a header differs, cannot come
-  # from the cache, and it is compiled at -O0 without the precompiled header, because the short
-  # test of a row gains less from optimization than the compile costs.
+  # A mutant copy names in TB_REFERENCE the build folder of the make test whose objects it can
+  # share. A file that differs from that build's copy, or every file once a header differs, is
+  # compiled at -O0 without the precompiled header, because the short test of a row gains less
+  # from optimization than the compile costs.
   if [[ -n ${TB_REFERENCE:-} ]]; then
     local reference=$TB_REFERENCE/$config/obj file same_headers=1
     for file in "$dir"/obj/*.h "$reference"/*.h; do
@@ -161,6 +162,22 @@ build_top() {
     done
     echo "build_top: ${#fresh[@]} of $((${#cached[@]} + ${#fresh[@]})) files differ from" \
       "$reference" >>"$dir/build.log"
+
+    # SHARED OBJECTS
+    # The unchanged files take their objects from the reference build when it is complete and was
+    # compiled with the same flags and compiler, so that a row never depends on what the compiler
+    # cache still holds. The precompiled headers are copied before the objects, which must not
+    # look older to make.
+    if ((same_headers && ${#cached[@]})) && [[ -e $TB_REFERENCE/$config/built ]] &&
+      cmp -s "$dir/compiler" "$TB_REFERENCE/$config/compiler"; then
+      local destination
+      destination=$(realpath "$dir/obj")
+      cp "$reference"/Vtb_top__pch.h.* "$destination/" &&
+        (cd "$reference" && cp verilated*.o verilated*.d "${cached[@]}" "${cached[@]/%.o/.d}" \
+          "$destination/") &&
+        echo "build_top: ${#cached[@]} objects taken from $reference" >>"$dir/build.log" &&
+        cached=()
+    fi
   fi
   if ((${#cached[@]})); then
     make -C "$dir/obj" -f Vtb_top.mk "${make_flags[@]}" "${cached[@]}" >>"$dir/build.log" 2>&1 ||

@@ -391,8 +391,8 @@ def run_test(tree, test, timeout, makeflags):
     CPU seconds it took."""
     if not (tree / test.split()[0]).is_file():
         return "error", 0
-    # A row builds as make test does, through the compiler cache of this tree, so that only the
-    # generated files that the fault changes are compiled again, and those at -O0 (TB_REFERENCE).
+    # A row builds as make test does. The top-level build takes the objects of the unchanged
+    # generated files from the build of make test (TB_REFERENCE) and compiles the others at -O0.
     # The make below the test joins the jobserver of this script, so every row shares the same
     # cores.
     environment = dict(os.environ, MAKEFLAGS=makeflags, CCACHE_DIR=str(ROOT / "build" / "ccache"),
@@ -654,25 +654,12 @@ def run(args):
 
     # Rows with a top-level build go last. Each waits until no build of make test in this tree is
     # running for a configuration that its tests use (a make running both), so that it finds the
-    # unchanged generated files in the compiler cache.
+    # objects of that build complete.
     test_configs = {}
     for line in (ROOT / "dv" / "tests" / "list.txt").read_text().splitlines():
         fields = line.split()
         if len(fields) >= 3 and not fields[0].startswith("#"):
             test_configs.setdefault(fields[0], set()).add(fields[2])
-
-    def top_level(row):
-        return not all(name.startswith("unit/") for name in row["test"].split()[1:])
-
-    order = sorted(selected, key=top_level)
-
-    # The first row with a top-level build runs before the other such rows start, so that they
-    # find the generated files it compiled in the compiler cache. In a CI run where eight of these
-    # rows started together, most of their compiles missed the entries of make test.
-    top_rows = [row["id"] for row in order if top_level(row) and not reused[row["id"]]]
-    first_top_done = threading.Event()
-    if not top_rows:
-        first_top_done.set()
 
     def ordered(row):
         if reused[row["id"]]:
@@ -684,14 +671,10 @@ def run(args):
                 if lock.exists():
                     with lock.open() as held:
                         fcntl.flock(held, fcntl.LOCK_SH)
-        if top_level(row) and row["id"] != top_rows[0]:
-            first_top_done.wait()
-        try:
-            one(row)
-        finally:
-            if top_rows and row["id"] == top_rows[0]:
-                first_top_done.set()
+        one(row)
 
+    order = sorted(selected, key=lambda row: not all(name.startswith("unit/")
+                                                      for name in row["test"].split()[1:]))
     with ThreadPoolExecutor(max_workers=tokens.jobs) as pool:
         list(pool.map(ordered, order))
     tokens.close()
