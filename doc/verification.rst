@@ -123,9 +123,12 @@ shared.
 
 Every C++ compile goes through ccache, with the cache in ``build/ccache``. The unit testbench
 builds then compile the Verilator runtime once per set of flags, which took a build of a
-``rtl/prim`` testbench from 36 to 6 CPU seconds. A mutant row builds as ``make test`` does and
-waits for the top-level builds of ``make test``, so that it compiles only the files that its
-fault changes, and those at ``-O0``.
+``rtl/prim`` testbench from 36 to 6 CPU seconds. A top-level mutant row waits for the top-level
+builds of ``make test`` and copies from them the objects of every generated file that its fault
+leaves unchanged, with the precompiled headers and the Verilator runtime, so it compiles only the
+files that its fault changes, at ``-O0``, whatever the compiler cache holds. It compiles through
+the cache instead when a model header differs, when the build of ``make test`` did not finish, or
+when that build used another compiler or ``TB_CXX_OPT`` (``build/tb/<config>/compiler``).
 
 - Before the shared jobserver, ``make test`` with coverage took 24 minutes and ``.ci/run`` 42
   minutes (181 CPU minutes) on a shared 8-core machine.
@@ -239,9 +242,29 @@ fault changes, and those at ``-O0``.
   copy with the fault of ``M24`` built with ``TB_REFERENCE`` pointing at it, missed 1 of 95
   compiles. Why the rows of the CI run missed the entries of ``make test`` was not found. In
   the CI clone afterwards, ``M21``, ``M22`` and ``M24`` took 49 to 58 CPU seconds each.
-- ``make mutants`` now starts the other top-level rows only after the first has finished, so
-  that they find its compiles in the cache. It was run on four rows (``M17``, ``M21``, ``M22``,
-  ``M24``), which ended killed as before, and has not been timed in a whole CI run.
+- We then looked for the cause on a tree of the same RTL and scripts, with ccache 4.11.2 and its
+  debug log, after ``make test`` with ``JOBS=2`` had built both top-level configurations. The
+  mutant script of that CI run, which starts the top-level rows together, ran ``M21`` and
+  ``M22`` with ``--jobs 2``, and then the seven top-level rows that CI runs with ``--jobs 8`` on
+  two cores. Every row missed the cache on exactly its ``-O0`` files (0 to 4 of 95) and took 44
+  to 93 CPU seconds. The cache held 0.1 of its 5 GiB and had recorded no cleanup, so neither
+  eviction nor rows running together account for the misses of the CI run. The hashed inputs of
+  a compile (a command line without paths of the tree, the source digest, ``LANG``, the size and
+  time of the compiler and the bytes of the precompiled header) do not depend on the tree. What
+  differed in CI was not found. Whether the unit rows that ran before the top-level rows, or the
+  environment of ``.ci/run``, played a part was not examined.
+- A top-level row therefore no longer depends on the cache for its unchanged files, as described
+  above, and the top-level rows start together again. With an empty compiler cache, ``M24`` and
+  ``M32`` compiled 1 and 4 files and took 39 and 54 CPU seconds. After the same builds of
+  ``make test``, ``python3 scripts/mutants.py run --rows M21 M22 M24 M25 M28 M30 M32
+  --skip-baseline --jobs 2`` compiled 1 to 4 files per row, every row was killed by the test of
+  the table, and the seven rows took 4.8 CPU minutes (33 to 73 CPU seconds each), against 91.2
+  CPU minutes (760 to 798 each) in the last CI run.
+- In that CI run the other rows took 40.4 CPU minutes, of which 17.7 went to ``M05``, whose
+  recorded proof no longer matched its sources, so it was built, run and proved again. With
+  the top-level rows at their new cost the mutant step comes to about 45 CPU minutes, or about
+  28 once the table records the proof of ``M05`` on the current sources. Neither figure has been
+  measured in a whole run of ``make mutants``.
 
 Tests
 =====
