@@ -260,6 +260,23 @@ when that build used another compiler or ``TB_CXX_OPT`` (``build/tb/<config>/com
   --skip-baseline --jobs 2`` compiled 1 to 4 files per row, every row was killed by the test of
   the table, and the seven rows took 4.8 CPU minutes (33 to 73 CPU seconds each), against 91.2
   CPU minutes (760 to 798 each) in the last CI run.
+- ``make test`` with ``JOBS=2`` under ``nice -n 10``, from an empty ``build/`` folder and cache
+  on the shared 8-core machine (load average about 20), with the scripts before the shared
+  objects, passed (214 passed, 0 failed) in 62.2 CPU minutes for 118 jobs. It took 82 minutes,
+  of which about 12 were pauses for the row measurements above. The two top-level builds took
+  31.9 CPU minutes (full 1,207 CPU seconds, small 706), the 45 unit testbench configurations
+  19.6 and the 71 top-level runs 10.8, the longest being ``maint_bound`` (230 CPU seconds) and
+  ``random_traffic_full`` (81 and 76). The largest unit configurations were ``awl_data`` full
+  (172), the tag pipeline ``wide``, ``small`` and ``full`` (125, 110 and 96) and ``awl_data``
+  small (87). The cache ended at 0.5 GiB with no cleanup, and ccache itself took about 2% of the wall
+  time of the first 215 compiles.
+- Over a third of the full-size build is one file. ``Vtb_top_tb_top__37.cpp`` (17 MB) holds a
+  single function of 188,167 lines, the clocked block of the testbench with the loops of the
+  reference model unrolled, and its compile at ``-O1`` took more than 440 CPU seconds. Its
+  counterpart in the small configuration (4.7 MB) compiled in 16 CPU seconds at ``-O0``, but
+  ``random_traffic`` seed 1 small then ran in 28 CPU seconds instead of 11, so the file keeps
+  ``-O1``. Fewer unrolled loops would shorten this compile, but they change the generated model,
+  and that was not tried. No change to ``make test`` was made, and it was not run again.
 - In that CI run the other rows took 40.4 CPU minutes, of which 17.7 went to ``M05``, whose
   recorded proof no longer matched its sources, so it was built, run and proved again. With
   the top-level rows at their new cost the mutant step comes to about 45 CPU minutes, or about
