@@ -268,8 +268,8 @@ when that build used another compiler or ``TB_CXX_OPT`` (``build/tb/<config>/com
   19.6 and the 71 top-level runs 10.8, the longest being ``maint_bound`` (230 CPU seconds) and
   ``random_traffic_full`` (81 and 76). The largest unit configurations were ``awl_data`` full
   (172), the tag pipeline ``wide``, ``small`` and ``full`` (125, 110 and 96) and ``awl_data``
-  small (87). The cache ended at 0.5 GiB with no cleanup, and ccache itself took about 2% of the wall
-  time of the first 215 compiles.
+  small (87). The cache ended at 0.5 GiB with no cleanup, and ccache itself took about 2% of
+  the wall time of the first 215 compiles.
 - Over a third of the full-size build is one file. ``Vtb_top_tb_top__37.cpp`` (17 MB) holds a
   single function of 188,167 lines, the clocked block of the testbench with the loops of the
   reference model unrolled, and its compile at ``-O1`` took more than 440 CPU seconds. Its
@@ -277,11 +277,11 @@ when that build used another compiler or ``TB_CXX_OPT`` (``build/tb/<config>/com
   ``random_traffic`` seed 1 small then ran in 28 CPU seconds instead of 11, so the file keeps
   ``-O1``. Fewer unrolled loops would shorten this compile, but they change the generated model,
   and that was not tried. No change to ``make test`` was made, and it was not run again.
-- In that CI run the other rows took 40.4 CPU minutes, of which 17.7 went to ``M05``, whose
-  recorded proof no longer matched its sources, so it was built, run and proved again. With
-  the top-level rows at their new cost the mutant step comes to about 45 CPU minutes, or about
-  28 once the table records the proof of ``M05`` on the current sources. Neither figure has been
-  measured in a whole run of ``make mutants``.
+- In the last CI run the other mutant rows took 40.4 CPU minutes, of which 17.7 went to
+  ``M05``, whose recorded proof no longer matched its sources, so it was built, run and proved
+  again. With the top-level rows at their new cost the mutant step comes to about 45 CPU
+  minutes, or about 28 once the table records the proof of ``M05`` on the current sources.
+  Neither figure has been measured in a whole run of ``make mutants``.
 
 Tests
 =====
