@@ -567,6 +567,31 @@ Tests
        one way invalidated), and into a set whose only own line is held by its own first miss
        with R held. The write-backs, the ARs, ``OCC`` and later hits and misses must follow the
        quota rule (see Quota at the set limit)
+   * - ``one_credit_slots``
+     - one_credit
+     - one WB and one ST credit. 48 writes and 48 stashes (full and partial, hits and misses) sent
+       back to back with reads, then eight rounds of 8 each with beat 0 presented 1, 3 or 9 cycles
+       ahead of its request, with it, or 1, 3, 8 or 41 cycles after its acceptance, then 32 each
+       with 60% idle cycles on the write-data channels and 30% backpressure on responses and
+       completions. In every phase each class must have exactly one acceptance, commit, slot
+       release and credit per request, and ``o_cwd_ready`` (``o_swd_ready``) must stay low while
+       no accepted write waits for data. With one class's completions held for 200 cycles, exactly
+       one of its requests is accepted and commits, no credit of the class comes back, and the other
+       class and the reads go on. Three resets (a write waiting for its data, completions held,
+       random traffic with data ahead of its request), each followed by a write and a stash queued
+       in the first cycle after reset, which must be accepted in the cycle after the first credit
+       of their class, and one returned credit each (see One credit per write class)
+   * - ``part_mask_high_ways``
+     - small
+     - way masks with bits at or above ``WAYS``, set through the partition registers while three
+       other partitions, whose masks also carry such bits, run random traffic with 20%
+       backpressure on sets of their own. A read, a full-line write, a partial write and a
+       full-line stash miss with a mask of bits 4 to 15, of bit 4 or of bit 15 in way-mask, quota
+       and mode 3, and with bits 4 to 15 or bit 4 in mode off. Misses of masks with one way below
+       ``WAYS`` and bits above, in way-mask, quota, mode 3 and quota at a maximum of 1, into a set
+       whose other ways another partition holds, and misses in mode off into an empty set. Then 40
+       changes of one partition's entry among such masks and modes under its own traffic (see Way
+       mask bits at or above WAYS)
 
 Victim cases
 ------------
@@ -680,6 +705,70 @@ occupancy, waits for the flags to settle, and sends its misses one at a time int
 Hits and misses are read by a no-allocate observer partition, whose misses show as ARs and leave
 the set unchanged. The checker takes every allocation against the tiers and the own-line rule as
 in the other tests.
+
+One credit per write class
+--------------------------
+
+With ``WB_CREDITS`` and ``ST_CREDITS`` of 1 (configuration ``one_credit``), a class has one write
+in flight, and its next request waits for the credit, which comes back only once the completion
+has been taken and the slot has been released (interface specification, section "Credits"). The
+checker holds every credit to that rule and every slot release to its write in every cycle, as in
+the other configurations. The credit tests ``credit_return``, ``credits_classes``,
+``corner_credit_cycling`` and ``data_slot_enables`` and seed 1 of ``random_traffic`` run in this
+configuration as well.
+
+``one_credit_slots`` follows each write class at the ports and at the slot release of
+``awl_data``. The specification (section "Writes") lets the beats of a write be sent in the cycle
+its request is accepted or later, and keeps ``o_cwd_ready`` low while no accepted write is waiting
+for data. The BFMs can present beat 0 a given number of cycles ahead of its request
+(``wd_lead``), so that the slice must hold the beat back, or hold it back for a given number of
+cycles after the acceptance (``wd_lag``). A ready that is high while no accepted write waits, other
+than in the cycle of an acceptance, fails the test, and a beat taken before its request fails the
+BFM. The test prints, for each phase and class, the cycles in which data waited ahead of its
+request or was stalled, the completions that came before the write's data, and the cycles from
+the later of the completion and the slot release to the credit. The specification gives no figure
+for that delay, so it is only printed.
+
+After each reset the first write and stash are queued in the first cycle after reset, before the
+tag walk ends. Each must be accepted in the cycle after the first credit of its class, and once
+they have completed, exactly two credits of each class must have come back since the reset, the
+initial one and the one returned.
+
+Way mask bits at or above WAYS
+------------------------------
+
+The partition rules (interface specification, section "Partitions") ignore way-mask bits at or
+above ``WAYS``. A mask with no bit set below ``WAYS`` is an empty mask, so a miss in way-mask or
+quota mode does not allocate and is served as for an empty mask. A mask with bits on both sides
+allocates only into its ways below ``WAYS``, and in mode off the mask is ignored. The model already
+follows the rule, because it takes the mask only for ways below ``WAYS`` when it checks an
+allocation, a victim and a miss without allocation.
+
+``part_mask_high_ways`` runs at 4 ways. Each case gives a fresh partition its entry through
+``PART_SEL``, ``PART_MASK``, ``PART_CFG`` and ``PART_COMMIT`` while partitions 1 to 3 keep sets
+12 to 15 busy, and reads ``PART_MASK`` back with all 16 bits. The cases and their outcomes at the
+ports are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mask
+     - Mode
+     - Outcome
+   * - bits 4 to 15, bit 4, bit 15
+     - way mask, quota, mode 3
+     - no allocation: the writes reach memory once, every line misses again, ``OCC`` unchanged
+   * - bits 4 to 15, bit 4
+     - off
+     - the read, the full-line write and the stash allocate and hit afterwards
+   * - one way below ``WAYS`` and bits above
+     - way mask, quota, mode 3, quota at a maximum of 1
+     - ``2 x WAYS`` misses sent one at a time each replace the partition's previous line in that
+       way. Only the last one hits, the lines of the partition that holds the other ways all hit,
+       and ``OCC`` is 1
+   * - way 1 and bits 4 to 15
+     - off
+     - ``WAYS`` misses into an empty set fill every way, ``OCC`` is ``WAYS``
 
 Hint queue edge
 ---------------

@@ -66,6 +66,8 @@ module awl_core_bfm
   int unsigned wd_gap_pct = 0;  // idle cycle before a data beat
   bit strict_order = 1'b0;  // send in call order across classes
   bit wd_same_cycle = 1'b1;  // beat 0 may go with its request
+  int unsigned wd_lead = 0;  // cycles beat 0 of a write is presented ahead of its request
+  int unsigned wd_lag = 0;  // cycles from a write's acceptance to its first beat
   bit full_be_as_given = 1'b0;  // full-line writes carry the caller's byte enables
   bit keep_results = 1'b1;
   int unsigned fast_limit = 100;  // latency, in cycles, below which a response counts as fast
@@ -85,6 +87,7 @@ module awl_core_bfm
   /* verilator lint_on UNUSEDSIGNAL */
   req_t cur;
   int unsigned idle_cycles;
+  int unsigned lead_left;  // cycles the picked request is still held back
   int unsigned wd_beat;
   int unsigned rsp_beat;
   logic [KEY_W-1:0] rsp_key;
@@ -200,11 +203,11 @@ module awl_core_bfm
 
   function automatic bit idle();
     return rd_q.size() == 0 && wb_q.size() == 0 && wd_q.size() == 0 && pend.size() == 0 &&
-        !o_creq_valid;
+        !o_creq_valid && lead_left == 0;
   endfunction
 
   function automatic int unsigned outstanding();
-    return rd_q.size() + wb_q.size() + pend.size() + (o_creq_valid ? 1 : 0);
+    return rd_q.size() + wb_q.size() + pend.size() + ((o_creq_valid || lead_left > 0) ? 1 : 0);
   endfunction
 
   function automatic int unsigned queued_reads();
@@ -328,6 +331,8 @@ module awl_core_bfm
     bit presenting;
     bit wd_presenting;
     bit found;
+    bit data_due;
+    bit with_request;
     logic [KEY_W-1:0] key;
     cycle++;
 
@@ -339,6 +344,7 @@ module awl_core_bfm
       wd_beat = 0;
       rsp_beat = 0;
       idle_cycles = 0;
+      lead_left = 0;
       o_creq_valid <= 1'b0;
       o_cwd_valid  <= 1'b0;
       o_crsp_ready <= 1'b0;
@@ -356,7 +362,7 @@ module awl_core_bfm
       note_error($sformatf("more than %0d WB credits", WB_CREDITS));
 
     // request handshake
-    presenting = o_creq_valid;
+    presenting = o_creq_valid || lead_left > 0;
     if (o_creq_valid && i_creq_ready) begin
       cur.sent_cycle = cycle;
       pend[int'({cur.src, cur.tag})] = cur;
@@ -414,20 +420,26 @@ module awl_core_bfm
         o_creq_pid <= cur.pid;
         o_creq_src <= cur.src;
         o_creq_tag <= cur.tag;
+        if (is_write(cur.opcode) && wd_q.size() == 0 && !wd_presenting) lead_left = wd_lead;
       end else begin
         idle_cycles++;
       end
+    end else if (lead_left > 0) begin
+      lead_left--;
     end
-    o_creq_valid <= presenting;
+    o_creq_valid <= presenting && lead_left == 0;
 
     // next write data beat
+    data_due = wd_q.size() > 0 && (wd_beat == 1 || cycle >= wd_q[0].sent_cycle + longint'(wd_lag));
+    with_request = wd_same_cycle && wd_lag == 0 && wd_q.size() == 0 && presenting &&
+        is_write(cur.opcode);
     if (!wd_presenting && $urandom_range(99) >= wd_gap_pct) begin
-      if (wd_q.size() > 0) begin
+      if (data_due) begin
         wd_presenting = 1'b1;
         o_cwd_data <= wd_q[0].data[wd_beat*BEAT_W+:BEAT_W];
         o_cwd_be   <= wd_q[0].be[wd_beat*BEAT_BYTES+:BEAT_BYTES];
         o_cwd_last <= wd_beat == 1;
-      end else if (wd_same_cycle && presenting && is_write(cur.opcode)) begin
+      end else if (with_request) begin
         wd_presenting = 1'b1;
         o_cwd_data <= cur.data[0+:BEAT_W];
         o_cwd_be   <= cur.be[0+:BEAT_BYTES];

@@ -73,6 +73,8 @@ module awl_stash_bfm
   int unsigned req_gap_pct = 0;
   int unsigned wd_gap_pct = 0;
   bit wd_same_cycle = 1'b1;
+  int unsigned wd_lead = 0;  // cycles beat 0 of a write is presented ahead of its request
+  int unsigned wd_lag = 0;  // cycles from a write's acceptance to its first beat
   bit full_be_as_given = 1'b0;  // full-line writes carry the caller's byte enables
   bit keep_results = 1'b1;
 
@@ -89,6 +91,7 @@ module awl_stash_bfm
   /* verilator lint_on UNUSEDSIGNAL */
   req_t cur;
   int unsigned idle_cycles;
+  int unsigned lead_left;  // cycles the picked request is still held back
   int unsigned wd_beat;
   bit in_reset;
 
@@ -187,11 +190,12 @@ module awl_stash_bfm
   endfunction
 
   function automatic bit idle();
-    return req_q.size() == 0 && wd_q.size() == 0 && pend.size() == 0 && !o_sreq_valid;
+    return req_q.size() == 0 && wd_q.size() == 0 && pend.size() == 0 && !o_sreq_valid &&
+        lead_left == 0;
   endfunction
 
   function automatic int unsigned outstanding();
-    return req_q.size() + pend.size() + (o_sreq_valid ? 1 : 0);
+    return req_q.size() + pend.size() + ((o_sreq_valid || lead_left > 0) ? 1 : 0);
   endfunction
 
   function automatic int unsigned hint_count(input logic [CORE_W-1:0] core,
@@ -248,6 +252,8 @@ module awl_stash_bfm
     int    tag;
     bit    presenting;
     bit    wd_presenting;
+    bit data_due;
+    bit with_request;
     hint_t h;
     cycle++;
 
@@ -257,6 +263,7 @@ module awl_stash_bfm
       st_credits = 0;
       wd_beat = 0;
       idle_cycles = 0;
+      lead_left = 0;
       o_sreq_valid <= 1'b0;
       o_swd_valid  <= 1'b0;
       o_scmp_ready <= 1'b0;
@@ -271,7 +278,7 @@ module awl_stash_bfm
       note_error($sformatf("more than %0d ST credits", ST_CREDITS));
 
     // request handshake
-    presenting = o_sreq_valid;
+    presenting = o_sreq_valid || lead_left > 0;
     if (o_sreq_valid && i_sreq_ready) begin
       cur.sent_cycle = cycle;
       pend[int'({cur.src, cur.tag})] = cur;
@@ -324,20 +331,26 @@ module awl_stash_bfm
         o_sreq_tag <= cur.tag;
         o_sreq_hint <= cur.hint;
         o_sreq_core <= cur.core;
+        if (has_data(cur.opcode) && wd_q.size() == 0 && !wd_presenting) lead_left = wd_lead;
       end else begin
         idle_cycles++;
       end
+    end else if (lead_left > 0) begin
+      lead_left--;
     end
-    o_sreq_valid <= presenting;
+    o_sreq_valid <= presenting && lead_left == 0;
 
     // next write data beat
+    data_due = wd_q.size() > 0 && (wd_beat == 1 || cycle >= wd_q[0].sent_cycle + longint'(wd_lag));
+    with_request = wd_same_cycle && wd_lag == 0 && wd_q.size() == 0 && presenting &&
+        has_data(cur.opcode);
     if (!wd_presenting && $urandom_range(99) >= wd_gap_pct) begin
-      if (wd_q.size() > 0) begin
+      if (data_due) begin
         wd_presenting = 1'b1;
         o_swd_data <= wd_q[0].data[wd_beat*BEAT_W+:BEAT_W];
         o_swd_be   <= wd_q[0].be[wd_beat*BEAT_BYTES+:BEAT_BYTES];
         o_swd_last <= wd_beat == 1;
-      end else if (wd_same_cycle && presenting && has_data(cur.opcode)) begin
+      end else if (with_request) begin
         wd_presenting = 1'b1;
         o_swd_data <= cur.data[0+:BEAT_W];
         o_swd_be   <= cur.be[0+:BEAT_BYTES];

@@ -11,6 +11,15 @@
 `ifndef AWL_WB_ENTRIES
 `define AWL_WB_ENTRIES 16
 `endif
+`ifndef AWL_RD_CREDITS
+`define AWL_RD_CREDITS 16
+`endif
+`ifndef AWL_WB_CREDITS
+`define AWL_WB_CREDITS 8
+`endif
+`ifndef AWL_ST_CREDITS
+`define AWL_ST_CREDITS 8
+`endif
 
 module tb_top;
   import awl_pkg::*;
@@ -19,9 +28,9 @@ module tb_top;
   localparam int WAYS = `AWL_WAYS;
   localparam int TRACKERS = `AWL_TRACKERS;
   localparam int WB_ENTRIES = `AWL_WB_ENTRIES;
-  localparam int RD_CREDITS = 16;
-  localparam int WB_CREDITS = 8;
-  localparam int ST_CREDITS = 8;
+  localparam int RD_CREDITS = `AWL_RD_CREDITS;
+  localparam int WB_CREDITS = `AWL_WB_CREDITS;
+  localparam int ST_CREDITS = `AWL_ST_CREDITS;
   localparam int SET_W = $clog2(SETS);
   localparam logic [SLICE_ID_W-1:0] SLICE_ID = 5'd9;
   localparam logic [LINE_W-1:0] LAST_LINE = '1;
@@ -542,7 +551,10 @@ module tb_top;
       .SETS(SETS),
       .WAYS(WAYS),
       .TRACKERS(TRACKERS),
-      .WB_ENTRIES(WB_ENTRIES)
+      .WB_ENTRIES(WB_ENTRIES),
+      .RD_CREDITS(RD_CREDITS),
+      .WB_CREDITS(WB_CREDITS),
+      .ST_CREDITS(ST_CREDITS)
   ) u_chk (
       .i_clk(clk),
       .i_rst_n(rst_n),
@@ -1735,6 +1747,8 @@ module tb_top;
   `include "data_fill_order.svh"
   `include "part_no_allocation.svh"
   `include "quota_set_limit.svh"
+  `include "one_credit_slots.svh"
+  `include "part_mask_high_ways.svh"
   /* verilator lint_on UNUSEDSIGNAL */
 
   initial begin
@@ -1745,12 +1759,13 @@ module tb_top;
     void'($value$plusargs("WATCHDOG=%d", watchdog_limit));
     void'($value$plusargs("ERROR_LIMIT=%d", error_limit));
     void'($urandom(seed));
-    $display("tb_top: test %s seed %0d, %0d sets, %0d ways, %0d trackers, %0d write-back entries",
-             test_name, seed, SETS, WAYS, TRACKERS, WB_ENTRIES);
+    $display(
+        "tb_top: test %s seed %0d, %0d sets, %0d ways, %0d trackers, %0d write-back entries, credits RD %0d WB %0d ST %0d",
+        test_name, seed, SETS, WAYS, TRACKERS, WB_ENTRIES, RD_CREDITS, WB_CREDITS, ST_CREDITS);
     reset_dut(8);
     wait_ready();
     test_go = 1'b1;
-    if (!(test_name inside {"smoke_paths", "reset_mid_traffic", "reset_first_cycle", "random_traffic", "corner_set_all_held", "corner_wb_read_race", "corner_read_wb_buffer", "corner_stash_evict", "corner_mask_shrink", "corner_same_set_pairs", "corner_credit_cycling", "corner_last_resource", "corner_fill_interleave", "corner_ecc_poison", "review_part_full_wb_full", "review_poll_wb_line", "review_maint_clean_done", "credits_classes", "stash_modes", "axi_errors", "perf_read_hits", "perf_stream_miss", "perf_isolation", "registers", "cex_class_order", "cex_late_forward", "cex_reserve", "cex_line_order", "cex_set_order", "cex_wake_from_issue", "cex_reserve_counts_p4", "cex_window", "cex_window_depth", "p1_line_sleeper", "p2_set_sleeper", "stash_mode_accept", "credit_return", "arb_weights", "cex_single_reservation", "maint_bound", "part_mode_changes", "stash_quota_hints", "ingress_starvation", "maint_bound_urgent", "random_traffic_full", "victim_quota", "maint_range_edges", "stash_hit_hints", "maint_held_way", "part_commit_atomic", "hint_queue_edge", "in_priority", "victim_tiers_traffic", "trk_commit_load", "data_slot_enables", "data_fill_order", "part_no_allocation", "quota_set_limit"}))
+    if (!(test_name inside {"smoke_paths", "reset_mid_traffic", "reset_first_cycle", "random_traffic", "corner_set_all_held", "corner_wb_read_race", "corner_read_wb_buffer", "corner_stash_evict", "corner_mask_shrink", "corner_same_set_pairs", "corner_credit_cycling", "corner_last_resource", "corner_fill_interleave", "corner_ecc_poison", "review_part_full_wb_full", "review_poll_wb_line", "review_maint_clean_done", "credits_classes", "stash_modes", "axi_errors", "perf_read_hits", "perf_stream_miss", "perf_isolation", "registers", "cex_class_order", "cex_late_forward", "cex_reserve", "cex_line_order", "cex_set_order", "cex_wake_from_issue", "cex_reserve_counts_p4", "cex_window", "cex_window_depth", "p1_line_sleeper", "p2_set_sleeper", "stash_mode_accept", "credit_return", "arb_weights", "cex_single_reservation", "maint_bound", "part_mode_changes", "stash_quota_hints", "ingress_starvation", "maint_bound_urgent", "random_traffic_full", "victim_quota", "maint_range_edges", "stash_hit_hints", "maint_held_way", "part_commit_atomic", "hint_queue_edge", "in_priority", "victim_tiers_traffic", "trk_commit_load", "data_slot_enables", "data_fill_order", "part_no_allocation", "quota_set_limit", "one_credit_slots", "part_mask_high_ways"}))
       end_test($sformatf("unknown test %s", test_name));
   end
 
@@ -2209,6 +2224,22 @@ module tb_top;
     wait (test_go);
     if (test_name == "quota_set_limit") begin
       test_quota_set_limit();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "one_credit_slots") begin
+      test_one_credit_slots();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "part_mask_high_ways") begin
+      test_part_mask_high_ways();
       end_test();
     end
   end
