@@ -361,6 +361,11 @@ task automatic single_reset_round(input int unsigned round);
              single_first_accept[c],
              single_first_credit[c]
              ));
+  $display(
+      "one_credit_slots: %s: first WB credit %0d and first ST credit %0d cycles after the reset, each request accepted %0d and %0d cycles after it",
+      what, single_first_credit[0] - release_cycle, single_first_credit[1] - release_cycle,
+      single_first_accept[0] - single_first_credit[0],
+      single_first_accept[1] - single_first_credit[1]);
   wait_quiet(30);
   tb_check(credit_pulses[1] == WB_CREDITS + 1 && credit_pulses[2] == ST_CREDITS + 1, $sformatf(
            "%s: %0d WB and %0d ST credits returned after the reset, expected %0d and %0d",

@@ -91,8 +91,8 @@ task automatic high_empty_case(input string name, input logic [15:0] mask, input
   else
     tb_check(value == occ_before, $sformatf(
              "%s: OCC went from %0d to %0d without allocation", name, occ_before, value));
-  $display("part_mask_high_ways: %s, mask %h mode %0d, %s", name, mask, mode,
-           allocates ? "allocated" : "not allocated");
+  if (allocates) $display("part_mask_high_ways: %s, mask %h mode %0d, allocated", name, mask, mode);
+  else $display("part_mask_high_ways: %s, mask %h mode %0d, not allocated", name, mask, mode);
 endtask
 
 // Another partition holds every way of the set but one, and a fresh partition whose mask has that
