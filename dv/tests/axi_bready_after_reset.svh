@@ -1,4 +1,4 @@
-task automatic test_rtlread_bready_first_cycle();
+task automatic test_axi_bready_after_reset();
   localparam int unsigned CHECKED = 16;  // cycles checked after each reset
 
   // BREADY from the first cycle out of reset
