@@ -245,26 +245,25 @@ top-level test, a whole unit testbench (``unit/tagpipe``) or one of its configur
 (``unit/tagpipe/small``). A row names the cheapest test that we have seen kill it, and rows whose
 simulation survives keep the test they were drawn with. The unit rows start first. The rows with
 a top-level build start after them, and each waits until no top-level build of a ``make test`` in
-the same tree is running (``build/tb/<config>.lock``). The others start only when the first of
-these rows has finished, so that they find its compiles in the cache.
+the same tree is running (``build/tb/<config>.lock``).
 
 The rows share one make jobserver. It has ``--jobs`` tokens, or ``JOBS`` where that is set, or
 else one per processor, and under a make without either it is the jobserver of that make
 (``make -j8 mutants``). A row holds one token while it runs, and its builds and simulations take
 more as they come free, so that the last rows build with every core.
 
-A row builds as ``make test`` does, with coverage and the same Verilator options, and every C++
-compile goes through ccache, with the cache in ``build/ccache`` of the tree that runs the script.
-A fault changes only a few of the C++ files that Verilator writes for the top-level testbench, so
-the others come out of the cache that ``make test`` filled. That is why a top-level row waits for
-the builds of ``make test``, and why ``make test`` runs before ``make mutants``, as in CI.
-
-The script names the build folder of ``make test`` in ``TB_REFERENCE``, and ``dv/run_tests.sh``
-then compares every file that Verilator wrote for the row with the copy in that folder. The files
-that differ cannot come from the cache, and they are compiled at ``-O0`` without the precompiled
-header, because a row's test is short. A fault that changes a header of the model changes every
-file that includes it, so such a row compiles every file at ``-O0``. The build log of the row
-(``build/mutants/<id>/build/tb/<config>/build.log``) says how many files differed.
+A row builds as ``make test`` does, with coverage and the same Verilator options. The script
+names the build folder of ``make test`` in ``TB_REFERENCE``, and ``dv/run_tests.sh`` compares
+every file that Verilator wrote for the row with the copy in that folder. A fault changes only a
+few of them. The row copies the objects of the others from that build, with its precompiled
+headers and the Verilator runtime, and compiles the changed files at ``-O0`` without the
+precompiled header, because a row's test is short. That is why a top-level row waits for the
+builds of ``make test``, and why ``make test`` runs before ``make mutants``, as in CI. A fault
+that changes a header of the model changes every file that includes it, so such a row compiles
+every file at ``-O0`` through the compiler cache, as it does when the build of ``make test`` did
+not finish or used another compiler or ``TB_CXX_OPT``. The build log of the row
+(``build/mutants/<id>/build/tb/<config>/build.log``) says how many files differed and how many
+objects it took.
 
 In the CI runs before this change, ``M21``, ``M27`` and ``M32`` compiled the small configuration
 in full (1,496, 1,476 and 1,493 CPU seconds) although the cache held the builds of ``make test``.
@@ -421,9 +420,12 @@ The coverage builds of ``make test`` and CI were not used.
 In the last ``.ci/run`` (``JOBS=8``), the step reused 4 rows and took 19.6 minutes and 131.9 CPU
 minutes. Its eight top-level rows started together and took 760 to 800 CPU seconds each, because
 56 to 84 of their 95 compiles missed the cache that ``make test`` had filled, for a reason not
-found. The script now runs the first top-level row before the others. That order was run on four
-rows (``M17``, ``M21``, ``M22``, ``M24``), which were killed as before, and has not been timed in
-a whole CI run.
+found. Run again after a ``make test`` of the same RTL, all seven top-level rows together missed
+only the files their faults change. A top-level row now copies the objects of the unchanged files
+from the build of ``make test`` instead of looking them up in the cache. The seven rows then took
+4.8 CPU minutes together, each killed by the test of its row (``python3 scripts/mutants.py run
+--rows M21 M22 M24 M25 M28 M30 M32 --skip-baseline --jobs 2``, on a copy of the table). A whole
+``make mutants`` has not been timed with this change.
 
 Table
 =====
