@@ -81,9 +81,16 @@ Configurations
      - 4
      - 8
      - 4
+   * - ``one_credit``
+     - 16
+     - 4
+     - 8
+     - 4
 
 The sizes come from the defines ``AWL_SETS``, ``AWL_WAYS``, ``AWL_TRACKERS`` and
-``AWL_WB_ENTRIES``. Credits keep their defaults. The small configuration fills sets, trackers and
+``AWL_WB_ENTRIES``. Credits keep their defaults, except in ``one_credit``, which has the small
+sizes with ``WB_CREDITS`` and ``ST_CREDITS`` of 1 (defines ``AWL_WB_CREDITS`` and
+``AWL_ST_CREDITS``, and ``AWL_RD_CREDITS`` for reads). The small configuration fills sets, trackers and
 write-back entries within a few requests, so most directed tests run there. Tests that need 16 ways,
 16 read IDs in flight or the full array run at full size.
 
@@ -95,8 +102,9 @@ Running
 ``dv/tests/list.txt`` (test, seed, configuration) with ``+verilator+rand+reset+2`` and the seed,
 and runs every configuration of every ``dv/unit/*/run.sh``. Each build and run is a target of a
 makefile that the script writes in ``build/tb/jobs.mk``, so one make jobserver shares the cores
-among the simulations and the C++ compiles. The two top-level builds start first, and the runs
-of the full configuration are taken before those of the small one when both can start. It prints one line per test and ends with
+among the simulations and the C++ compiles. The top-level builds start first, and the runs of
+the full configuration are taken before the others when both can start. It prints one line per
+test and ends with
 ``N passed, N failed``. A run without its PASSED line, a crash, a time-out or a failed build counts
 as a failure. A top-level run is stopped after 3,600 s (``RUN_LIMIT``), a backstop behind the
 cycle watchdog of the testbench.
