@@ -103,7 +103,8 @@ Running
 and runs every configuration of every ``dv/unit/*/run.sh``. Each build and run is a target of a
 makefile that the script writes in ``build/tb/jobs.mk``, so one make jobserver shares the cores
 among the simulations and the C++ compiles. The top-level builds start first, and the runs of
-the full configuration are taken before the others when both can start. It prints one line per
+the full configuration come first in the goal list, although with two jobs make was seen to take
+them last. It prints one line per
 test and ends with
 ``N passed, N failed``. A run without its PASSED line, a crash, a time-out or a failed build counts
 as a failure. A top-level run is stopped after 3,600 s (``RUN_LIMIT``), a backstop behind the
