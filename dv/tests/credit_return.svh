@@ -3,6 +3,8 @@
 // While one class waits for its completions, the other classes keep running.
 task automatic test_credit_return();
   localparam int unsigned REQS = 8;
+  localparam int unsigned WB_REQS = WB_CREDITS < int'(REQS) ? WB_CREDITS : REQS;
+  localparam int unsigned ST_REQS = ST_CREDITS < int'(REQS) ? ST_CREDITS : REQS;
   localparam int unsigned OTHERS = 4;
   localparam int unsigned HOLD_CYCLES = 200;
   logic [LINE_W-1:0] read_lines[REQS];
@@ -46,7 +48,7 @@ task automatic test_credit_return();
 
   // WB credits wait for the completions, while reads and stashes go on
   u_core.cmp_stall_pct = 100;
-  for (int i = 0; i < int'(REQS); i++) begin
+  for (int i = 0; i < int'(WB_REQS); i++) begin
     core_write(write_lines[i], random_line(), '0, id);
     ids.push_back(id);
   end
@@ -58,8 +60,8 @@ task automatic test_credit_return();
   wait_cycles(HOLD_CYCLES);
   $display("tb_top: completions held: %0d writes committed, %0d WB credits back", wb_commits,
            wb_credits);
-  tb_check(wb_commits == REQS, $sformatf(
-           "%0d of %0d writes committed with completions held", wb_commits, REQS));
+  tb_check(wb_commits == WB_REQS, $sformatf(
+           "%0d of %0d writes committed with completions held", wb_commits, WB_REQS));
   tb_check(
       wb_credits == 0 && cmp_taken == 0, $sformatf(
       "%0d WB credits back and %0d completions taken with completions held", wb_credits, cmp_taken
@@ -68,12 +70,12 @@ task automatic test_credit_return();
   foreach (ids[i]) wait_core(ids[i], STATUS_OK, "write with completions held");
   ids.delete();
   wait_quiet(30);
-  tb_check(wb_credits == REQS, $sformatf(
-           "%0d WB credits back after %0d completions", wb_credits, REQS));
+  tb_check(wb_credits == WB_REQS, $sformatf(
+           "%0d WB credits back after %0d completions", wb_credits, WB_REQS));
 
   // ST credits wait for the stash completions, while reads and writes go on
   u_stash.cmp_stall_pct = 100;
-  for (int i = 0; i < int'(REQS); i++) begin
+  for (int i = 0; i < int'(ST_REQS); i++) begin
     stash_write(stash_lines[i], random_line(), '1, 1'b1, '0, 1'b0, '0, id);
     ids.push_back(id);
   end
@@ -84,8 +86,8 @@ task automatic test_credit_return();
   wait_cycles(HOLD_CYCLES);
   $display("tb_top: stash completions held: %0d stashes committed, %0d ST credits back",
            st_commits - OTHERS, st_credits - OTHERS);
-  tb_check(st_commits == OTHERS + REQS, $sformatf(
-           "%0d of %0d stashes committed with completions held", st_commits - OTHERS, REQS));
+  tb_check(st_commits == OTHERS + ST_REQS, $sformatf(
+           "%0d of %0d stashes committed with completions held", st_commits - OTHERS, ST_REQS));
   tb_check(st_credits == OTHERS && scmp_taken == OTHERS, $sformatf(
            "%0d ST credits back and %0d stash completions taken with completions held",
            st_credits - OTHERS,
@@ -95,8 +97,8 @@ task automatic test_credit_return();
   foreach (ids[i]) wait_stash(ids[i], STATUS_OK, "stash with completions held");
   ids.delete();
   wait_quiet(30);
-  tb_check(st_credits == OTHERS + REQS, $sformatf(
-           "%0d ST credits back after %0d stash completions", st_credits, OTHERS + REQS));
+  tb_check(st_credits == OTHERS + ST_REQS, $sformatf(
+           "%0d ST credits back after %0d stash completions", st_credits, OTHERS + ST_REQS));
 
   tb_check(early_credits == 0, $sformatf(
            "a WB or ST credit came back ahead of its completion in %0d cycles", early_credits));

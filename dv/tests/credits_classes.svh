@@ -9,6 +9,7 @@ task automatic test_credits_classes();
   int unsigned id;
   int unsigned wr_id;
   int unsigned st_id;
+  int set_writes;
 
   // every tracker busy with a miss whose data is held back, and every RD credit held by a read
   // waiting for a tracker
@@ -20,17 +21,21 @@ task automatic test_credits_classes();
   wait_cycles(200);
   tb_check(u_core.rd_credits == 0 && u_core.queued_reads() > 0, "RD class not exhausted");
 
+  // At few WB credits, 3 x WB_CREDITS writes would fit in the set and evict nothing, so WAYS more
+  // are sent to keep the write-back floor above zero.
+  set_writes = 3 * WB_CREDITS > WAYS ? 3 * WB_CREDITS : 3 * WB_CREDITS + WAYS;
+
   // full-line writes to one set still complete, and their dirty victims reach memory
-  for (int i = 0; i < 3 * WB_CREDITS; i++) begin
+  for (int i = 0; i < set_writes; i++) begin
     core_write(line_at(SETS - 1, 40 + i), random_line(), '0, id);
     writes.push_back(id);
   end
   foreach (writes[i]) wait_core(writes[i], STATUS_OK, "write with the RD class full");
   wait_cycles(200);
-  tb_check(u_mem.b_count >= longint'(3 * WB_CREDITS) - longint'(WAYS), $sformatf(
+  tb_check(longint'(u_mem.b_count) >= longint'(set_writes) - longint'(WAYS), $sformatf(
            "%0d write-backs reached memory with the RD class full, expected %0d",
            u_mem.b_count,
-           3 * WB_CREDITS - WAYS
+           set_writes - WAYS
            ));
   u_mem.hold_r = 1'b0;
   foreach (reads[i]) wait_core(reads[i], STATUS_OK, "read after the RD class drained");

@@ -26,6 +26,16 @@ initial begin
   end
 end
 
+// Target of write i of a step: 0 a resident line, 1 a fresh line of the allocating partition, 2 a
+// fresh line of the other partition. With fewer than four slots a step cannot reach every target,
+// so the targets rotate over the rounds.
+function automatic int unsigned slot_target(input int unsigned slots, input int unsigned i,
+                                            input int unsigned round);
+  /* verilator no_inline_task */
+  if (slots >= 4) return i < slots / 2 ? 0 : (i % 2 == 0 ? 1 : 2);
+  return (round * slots + i) % 3;
+endfunction
+
 // Full-line byte enables for a round: all ones, all zeros, or random.
 function automatic logic [LINE_BYTES-1:0] slot_full_be(input int unsigned round);
   /* verilator no_inline_task */
@@ -81,6 +91,8 @@ task automatic test_data_slot_enables();
   logic [LINE_W-1:0] resident[$];
   string names[3] = '{"hit", "allocated", "written around or through"};
   int unsigned fresh;
+  int unsigned rounds;
+  int unsigned target;
 
   set_partition(SLOT_PID_NO_ALLOC, '1, 0, 16'hFFFF, 2'd0, 1'b1);
   set_partition(SLOT_PID_AT_MAX, '1, 0, 0, 2'd1, 1'b0);
@@ -88,35 +100,42 @@ task automatic test_data_slot_enables();
   u_stash.full_be_as_given = 1'b1;
   fresh = 0;
 
+  // Rotating targets reach each one in a third of the rounds, so three times the rounds are run to
+  // keep the floors of 4.
+  rounds = WB_CREDITS < 4 || ST_CREDITS < 4 ? 3 * SLOT_ROUNDS : SLOT_ROUNDS;
+
   // one resident line per set for each class
-  for (int s = 0; s < SETS && s < 2 * WB_CREDITS; s++) resident.push_back(line_at(s, 2100));
+  for (int s = 0; s < SETS && s < WB_CREDITS + ST_CREDITS; s++)
+    resident.push_back(line_at(s, 2100));
   foreach (resident[i]) write_line(resident[i], random_line(), SLOT_PID_ALLOC);
 
   slot_watch = 1'b1;
-  for (int unsigned round = 0; round < SLOT_ROUNDS; round++) begin
-    // half hits on resident lines, half misses on fresh lines of each partition
+  for (int unsigned round = 0; round < rounds; round++) begin
+    // hits on resident lines, misses on fresh lines of each partition
     wb_lines.delete();
     st_lines.delete();
     wb_pids.delete();
     st_pids.delete();
     for (int i = 0; i < WB_CREDITS; i++) begin
-      if (i < WB_CREDITS / 2) begin
+      target = slot_target(WB_CREDITS, i, round);
+      if (target == 0) begin
         wb_lines.push_back(resident[i]);
         wb_pids.push_back(SLOT_PID_ALLOC);
       end else begin
         wb_lines.push_back(line_at(fresh % SETS, 2200 + fresh / SETS));
         fresh++;
-        wb_pids.push_back(i % 2 == 0 ? SLOT_PID_ALLOC : SLOT_PID_NO_ALLOC);
+        wb_pids.push_back(target == 1 ? SLOT_PID_ALLOC : SLOT_PID_NO_ALLOC);
       end
     end
     for (int i = 0; i < ST_CREDITS; i++) begin
-      if (i < ST_CREDITS / 2) begin
+      target = slot_target(ST_CREDITS, i, round);
+      if (target == 0) begin
         st_lines.push_back(resident[WB_CREDITS+i]);
         st_pids.push_back(SLOT_PID_ALLOC);
       end else begin
         st_lines.push_back(line_at(fresh % SETS, 2200 + fresh / SETS));
         fresh++;
-        st_pids.push_back(i % 2 == 0 ? SLOT_PID_ALLOC : SLOT_PID_AT_MAX);
+        st_pids.push_back(target == 1 ? SLOT_PID_ALLOC : SLOT_PID_AT_MAX);
       end
     end
 
