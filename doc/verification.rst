@@ -765,10 +765,13 @@ has been taken and the slot has been released (interface specification, section 
 checker holds every credit to that rule and every slot release to its write in every cycle, as in
 the other configurations. The credit tests ``credit_return``, ``credits_classes``,
 ``corner_credit_cycling`` and ``data_slot_enables`` and seed 1 of ``random_traffic`` run in this
-configuration as well. ``credit_return``, ``credits_classes`` and ``data_slot_enables`` fail there
-on checks of their own that assume more credits than one, while the checker finds no error in
-them, so the three runs are listed in ``dv/tests/known_issues.txt`` until the tests take the
-configured credits into account.
+configuration as well. ``credit_return``, ``credits_classes`` and ``data_slot_enables`` take
+their counts from the configured credits, so that they reach the same checks with one credit per
+class. ``credit_return`` holds ``min(8, WB_CREDITS)`` write hits and ``min(8, ST_CREDITS)`` stash
+hits, ``credits_classes`` sends ``3 x WB_CREDITS`` full-line writes to one set, or ``WAYS`` more
+where that would not exceed ``WAYS``, and ``data_slot_enables`` rotates its hit and miss targets
+over 18 rounds instead of six when a class has fewer than four credits. At the default credits
+their stimulus is unchanged.
 
 ``one_credit_slots`` follows each write class at the ports and at the slot release of
 ``awl_data``. The specification (section "Writes") lets the beats of a write be sent in the cycle
