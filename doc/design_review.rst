@@ -86,7 +86,7 @@ where the table says otherwise.
        cells on the RTL of the seventh full-size ``make synth`` and 349,602 on the RTL of this
        release. Synthesized alone at 256 sets (``make pnr-synth-<module>``), only ``awl_data`` is
        over 60,000 cells, and it is laid out by its sub-modules (DR-10). The layouts of
-       ``awl_cfg``, ``awl_axi``, ``awl_data_rsp`` and ``awl_data_store`` pass
+       ``awl_cfg``, ``awl_axi``, ``awl_data_rsp``, ``awl_data_store`` and ``awl_data_fill`` pass
        (``make pnr-<module>``), and the others have not finished
    * - DR-10
      - At 256 sets, synthesized alone, ``awl_data`` is 238,142 cells, ``awl_ingress`` 89,031,
