@@ -542,6 +542,163 @@ limit now measure:
    * - ``awl_data_bank``, one of four
      - 24,505
      - whole
+   * - ``awl_data_fill``
+     - 12,708
+     - whole
+   * - ``awl_data_store``
+     - 9,633
+     - whole
+   * - ``awl_data_rsp``
+     - 3,776
+     - whole
+   * - ``awl_ingress``
+     - 53,904
+     - whole
+   * - ``awl_mshr``
+     - 46,455 (75,678 before the payload RAM)
+     - whole
+   * - ``awl_tagpipe``
+     - 53,168 (79,615 before the row storage cut)
+     - whole
+
+The ``awl_data`` and ``awl_data_bank`` figures are from the RTL with one line buffer RAM per
+line, before the split by beat. The ``awl_data_fill``, ``awl_data_store``, ``awl_ingress`` and
+``awl_mshr`` figures are from the RTL of this release. ``awl_data`` is
+laid out as its four kinds of sub-module, one bank standing for all four, which leaves about
+4,000 cells of its own arbiters and FIFOs without a layout.
+
+``awl_tagpipe`` was past the limit while it held whole 16-way tag rows of 720 bits in its stage
+registers, its forwarding window and two slots of each of its four row write buffers (79,615
+cells with 13,379 flops). Each buffer now holds one row, and the window keeps the state bits and
+the one changed tag of each entry, with a whole row only in P4 for the row write. The tag pipeline
+note gives the reasons, and the eviction proof was redone for these registers. Synthesized alone
+at 256 sets on the RTL of this release (``make pnr-synth-awl_tagpipe``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Flops
+     - Macros
+   * - ``awl_tagpipe``
+     - 53,168
+     - 8,780
+     - 12
+   * - ``awl_tagpipe_decide``
+     - 12,028
+     - 0
+     - 0
+   * - ``awl_tagpipe_wbuf``
+     - 4,256
+     - 727
+     - 0
+
+``awl_tagpipe`` is laid out whole. Its one layout was stopped in global routing (see Unit
+layouts). ``awl_tagpipe_decide`` and
+``awl_tagpipe_keys`` have no clock, so they cannot be laid out alone.
+
+Unit layouts
+------------
+
+Each unit is laid out alone at 256 sets through the flow's ``finish`` target with ``AWL_TOP``
+set to the unit, ``AWL_SETS=256`` and two threads, and then checked by ``syn/pnr_report.tcl``.
+Slack is after routing with extracted parasitics and a propagated clock. The die of
+``awl_data_rsp`` is sized for its pins, so the flow filled it with 22,619 decap cells. The report of
+that run counted them (29,542 cells). The table gives the count without them, read from the
+routed database, and ``syn/pnr_report.tcl`` now leaves decaps out with taps and fillers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells after layout, without taps and fillers
+     - Unrouted nets
+     - Router DRC
+     - WC setup / hold (ps)
+     - BC setup / hold (ps)
+     - Result
+     - Run time
+   * - ``awl_cfg``
+     - 6,903
+     - 0
+     - 0
+     - 162 / 108
+     - 316 / 42
+     - passed
+     - not recorded
+   * - ``awl_axi``
+     - 9,123
+     - 0
+     - 0
+     - 80 / 61
+     - 296 / 42
+     - passed
+     - not recorded
+   * - ``awl_stash``
+     -
+     -
+     - 7,467 after the first detailed routing pass, 1,641 after the second
+     - +26.9 setup after clock tree synthesis, +0.55 after global routing
+     -
+     - stopped in detailed routing three times, the third in its third pass
+     - 3.5 hours for the third run up to that point on a loaded machine
+   * - ``awl_part``
+     -
+     -
+     - 8,108 after the first detailed routing pass, 3,199 at 80% of the second
+     - +100.7 setup after clock tree synthesis, +69.2 after global routing
+     -
+     - stopped in detailed routing twice, the second time in its second pass
+     - more than 2 hours each on a loaded machine
+   * - ``awl_data_bank``
+     -
+     -
+     -
+     - +104.9 setup after clock tree synthesis, +95.5 after global routing
+     -
+     - first run stopped in clock tree synthesis (DPL-0036), second stopped in detailed routing,
+       third killed by the out-of-memory handler in detailed routing at 13.9 GB
+     - about 2 hours up to detailed routing
+   * - ``awl_mshr``
+     -
+     -
+     - 3,796 at 30% of the first detailed routing pass of the first run, 18,252 after the first
+       pass of the second run, MSHR_ROW
+     - +150.9 setup after clock tree synthesis, +84.6 after global routing (first run)
+     -
+     - first run stopped in detailed routing at 11.1 GB to free memory. Second run, with six
+       threads for detailed routing, MSHR_STOP
+     - first run 2.5 hours up to that point on a loaded machine, second run 2 hours to the end of
+       global routing and MSHR_TIME in detailed routing
+   * - ``awl_tagpipe``
+     -
+     -
+     -
+     - -97.2 setup after detailed placement, +0.9 after clock tree synthesis (first run), +1.2
+       after the repair of global routing (second run), with +21 hold
+     -
+     - first run stopped in global routing to free memory. Second run stopped at the end of
+       global routing, before detailed routing, to leave memory for ``awl_mshr`` and a CI run
+     - second run 2.2 hours to that point on a loaded machine, of which global routing, with its
+       overflow iterations, 1.4 hours
+   * - ``awl_data_rsp``
+     - 6,923
+     - 0
+     - 0
+     - 180 / 48
+     - 321 / 31
+     - passed (second run; the first stopped in pin placement, PPL-0024)
+     - 45 minutes of flow steps on a loaded machine
+   * - ``awl_ingress``
+     -
+     -
+     -
+     - -84.2 setup after detailed placement (TNS -3,699), before the repair of clock tree synthesis
+     -
+     - second run stopped in clock tree synthesis to free memory for two detailed routes (the
+       first stopped in macro placement)
+     - about 80 minutes up to that point on a loaded machine
    * - ``awl_data_fill``, first two runs
      -
      -
