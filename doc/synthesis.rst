@@ -669,7 +669,7 @@ routed database, and ``syn/pnr_report.tcl`` now leaves decaps out with taps and 
      -
      - first run stopped in detailed routing at 11.1 GB to free memory. Second run, with six
        threads for detailed routing, MSHR_STOP
-     - first run 2.5 hours up to that point on a loaded machine, second run 2 hours to the end of
+     - first run 2.5 hours up to that point on a loaded machine, second run 1.5 hours to the end of
        global routing and MSHR_TIME in detailed routing
    * - ``awl_tagpipe``
      -
@@ -681,7 +681,7 @@ routed database, and ``syn/pnr_report.tcl`` now leaves decaps out with taps and 
      - first run stopped in global routing to free memory. Second run stopped at the end of
        global routing, before detailed routing, to leave memory for ``awl_mshr`` and a CI run
      - second run 2.2 hours to that point on a loaded machine, of which global routing, with its
-       overflow iterations, 1.4 hours
+       overflow iterations, 1.5 hours
    * - ``awl_data_rsp``
      - 6,923
      - 0
