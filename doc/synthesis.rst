@@ -737,7 +737,20 @@ routed database, and ``syn/pnr_report.tcl`` now leaves decaps out with taps and 
      - 96 minutes of flow steps from synthesis on a loaded machine, 47 of them in detailed
        routing at 8.4 GB
 
-The latest runs laid out ``awl_data_fill`` and ``awl_data_store`` two at a time with three
+The last runs laid out ``awl_data_fill``, ``awl_tagpipe`` and ``awl_mshr`` together, with four,
+two and two threads, beside test builds and a CI run. ``awl_data_fill`` passed on its third run,
+with the die and hold margin of the second. Its detailed routing peaked at 12.2 GB and converged in
+four passes. ``awl_tagpipe`` spent 1.5 hours in global routing, most of it in overflow
+iterations, and met setup by 1.2 ps after the repair of global routing. It was stopped there,
+because its detailed routing would not have fitted in memory beside that of ``awl_mshr``.
+``awl_mshr`` ended the first pass of detailed routing with 18,252 violations, six times as many
+as ``awl_data_fill``, and took 16.9 GB with six threads. MSHR_PARA
+
+The RTL changes since the ninth full-size run are assertions and their registers in sections
+left out of synthesis, and comments, so the figures of this note hold for the RTL of this
+release.
+
+Earlier runs laid out ``awl_data_fill`` and ``awl_data_store`` two at a time with three
 threads each, beside a full-size synthesis, the netlist checks, a CI run and test builds. Both
 dies are sized at 18% for their RAM halos, and macro placement passed. The first
 ``awl_data_store`` layout routed with no violation and met setup at both corners, but failed hold

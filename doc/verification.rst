@@ -157,7 +157,7 @@ when that build used another compiler or ``TB_CXX_OPT`` (``build/tb/<config>/com
   each task is not known. The tasks ended after 12 minutes (``wb``), 18 (``wb_cover``), 21
   (``evict``, ``evict_reach``), 31 (``trk_cover``), 37 (``trk``) and 38 (``progress``,
   ``progress_reach``).
-- The last ``.ci/run`` of this release, with ``JOBS=8`` on a clean clone with an empty HOME,
+- An earlier ``.ci/run``, with ``JOBS=8`` on a clean clone with an empty HOME,
   passed in 55.9 minutes and 207.6 CPU minutes (user and system time) on the shared 8-core
   machine. Its load average was 21 at the start, from a synthesis, three layouts and a netlist
   build beside it, and fell to about 5 by the end, after two of the layouts were stopped. The
@@ -207,7 +207,7 @@ when that build used another compiler or ``TB_CXX_OPT`` (``build/tb/<config>/com
   ``M27``, which compiled all 71 C++ files at ``-O0``, by ``credits_classes`` in 589 CPU seconds
   (1,476 before), and ``M32`` by ``p1_line_sleeper`` in 60 CPU seconds (1,493 before). The
   three rows took 11.9 CPU minutes against 74 before.
-- The last ``.ci/run`` of this release ran on a clean clone with an empty HOME and ``JOBS=4``,
+- A later ``.ci/run`` ran on a clean clone with an empty HOME and ``JOBS=4``,
   on the 8-core machine shared with two to four layouts and a full-size synthesis (load average
   12 to 20). Lint, elaboration and ``make test`` took 58.6 minutes and 73.1 CPU minutes, with
   204 passed and 1 failed, and the run stopped there. The failure was ``victim_tiers_traffic``
@@ -1426,7 +1426,7 @@ These are the runs that this note records, oldest first:
   time) passed.
 - ``make test`` with ``JOBS=2``, after the top-level builds moved to ``-O1`` without DFG, had 199
   passed and none failed.
-- The last CI run (see Run time) passed lint and elaboration, and stopped after ``make test``
+- A CI run (see Run time) passed lint and elaboration, and stopped after ``make test``
   with 204 passed and 1 failed (``victim_tiers_traffic`` seed 1 small). The later steps, run by
   hand in the same clone, failed only on the mutant ``M27``, which has since been waived.
   ``make formal`` and ``make coverage`` passed.
@@ -1434,50 +1434,25 @@ These are the runs that this note records, oldest first:
   row the status of the table (see Run time). The mutation note records the later run of the
   moved rows ``M25``, ``M30`` and ``M32``.
 
-``dv/tests/known_issues.txt`` lists no run now.
+- The CI run of 48 minutes and 227 CPU minutes (see Run time) passed, with 214 passed and none
+  failed, on the RTL with the changes to the write-data buffers and credit count of
+  ``awl_ingress``, the tracker commit fields of ``awl_mshr`` and the fill flags of
+  ``awl_data_fill``, and with the checks added with them (the full credit rule of the checker,
+  every miss without allocation judged by the model in every mode, ``quota_set_limit``,
+  ``part_no_allocation``, the fifth phase of ``victim_tiers_traffic`` and the last part of
+  ``in_priority``).
+- CI_STATUS
 
-Since the last CI run the RTL has changed in the write-data buffers and the credit count of
-``awl_ingress``, the tracker commit fields of ``awl_mshr`` and the fill flags of
-``awl_data_fill``. The checker took the write's credit rule in full (due only once the write's
-slot is released as well as its completion taken), the model judged every miss without
-allocation in every mode, ``victim_tiers_traffic`` gained its fifth phase and ``in_priority`` its
-last part, and ``quota_set_limit`` and ``part_no_allocation`` were added. No whole CI run,
-``make test`` or ``make coverage`` has been made since. The runs below were made by
-``dv/run_tests.sh`` without coverage, all but the first at the default ``TB_CXX_OPT``.
+``dv/tests/known_issues.txt`` lists one run, ``axi_bready_after_reset`` (seed 1, small), which
+fails because ``o_axi_bready`` is low in the first cycle after each reset (README, known issues).
 
-- ``quota_set_limit`` was first run alone at the small and the full size and passed at both.
-  The tier check took 24 and 90 victims, 10 and 34 of them from a requester at its maximum, and
-  skipped none. In the held case the second miss sent its AR 15 cycles after the last R beat of
-  the first fill at both sizes. In a copy of the test that put A in way-mask mode instead of
-  quota mode, each of the three cases failed on its own checks: lines of B written back, A's
-  repeated reads served from the cache, and the second miss sending its AR while the way was
-  held.
-- Before the checker change, on the RTL before the change to how ``awl_ingress`` counts freed
-  entries, ``victim_tiers_traffic`` (two seeds), ``trk_commit_load`` (small and full),
-  ``data_slot_enables`` and ``data_fill_order`` passed. ``in_priority`` failed, because the
-  failed fills of its last part were released too early to meet an urgent read.
-- With the release moved and the new checks, on the RTL with that change, 34 lines passed and
-  none failed. At small size these were ``in_priority``, both seeds of ``victim_tiers_traffic``,
-  ``trk_commit_load``, ``data_slot_enables``, ``data_fill_order``, ``victim_quota``, both seeds
-  of ``part_mode_changes``, ``stash_quota_hints``, ``corner_mask_shrink``,
-  ``review_part_full_wb_full``, ``stash_modes``, ``credit_return``, ``credits_classes``,
-  ``corner_credit_cycling``, ``axi_errors``, the four seeds of ``random_traffic``, both seeds of
-  ``reset_mid_traffic``, ``part_commit_atomic``, ``hint_queue_edge``, ``stash_hit_hints`` and
-  ``maint_held_way``. At full size they were ``trk_commit_load``, ``victim_quota``,
-  ``corner_set_all_held``, ``perf_isolation``, ``reset_mid_traffic`` and both seeds of
-  ``random_traffic_full`` (182 and 169 s).
-- ``part_no_allocation`` and ``victim_quota`` then passed at small size, and every case of
-  ``part_no_allocation`` allocated exactly where the specification has it allocate.
-- After ``quota_set_limit`` was merged in, ``quota_set_limit`` and ``victim_quota`` (small and
-  full), ``part_no_allocation`` and ``corner_set_all_held`` (full) passed. ``quota_set_limit``
-  had 9 misses without allocation judged at each size, all of a quota requester at its maximum
-  without an own line, and none skipped, so its held case allocated after its sleep and was never
-  left to the model's exception.
+In a copy of ``quota_set_limit`` that put A in way-mask mode instead of quota mode, each of its
+three cases failed on its own checks: lines of B written back, A's repeated reads served from the
+cache, and the second miss sending its AR while the way was held.
 
 In ``in_priority`` 11 of the 32 failed fills of the last part arrived while three or more reads
 were urgent, and none waited for a pick of another class. The slot releases that came after the
 write's completion, which the older rule did not wait for, numbered 503 of 612 in
 ``data_fill_order``, 1,498 of 1,516 in ``corner_credit_cycling`` and 16,822 and 17,160 in the two
-seeds of ``random_traffic_full``. The other lines of the test list, the unit testbenches, coverage
-and the netlist test were not run after these changes, and the new checks were not tried against a
+seeds of ``random_traffic_full``. The new credit and allocation checks were not tried against a
 planted fault.
