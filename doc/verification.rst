@@ -429,6 +429,13 @@ Tests
        with ``RET_SET_FULL`` while younger read misses, full-line writes and stashes of the set keep
        arriving. No younger operation allocates a way of the set while it waits, and it commits
        within the wake bound below
+   * - ``cex_class_order``, ``cex_late_forward``, ``cex_reserve``, ``cex_line_order``,
+       ``cex_set_order``, ``cex_wake_from_issue``, ``cex_reserve_counts_p4``, ``cex_window``,
+       ``cex_window_depth``
+     - small
+     - each replays at the ports the protocol model counterexample of the same name (protocol
+       model note, section "Counterexamples and the rules that fixed them"), with the checker's
+       data, order and bound checks
    * - ``cex_single_reservation``
      - small
      - the case of the open finding in the protocol model note. Two write-back entries wait
