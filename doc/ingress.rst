@@ -404,7 +404,8 @@ vector and its copy of the previous cycle, so the path starts at the entry state
 still leaves at the same cycle as before. With this change we ran ``credits_classes``,
 ``corner_credit_cycling``, ``credit_return``, ``random_traffic``, ``smoke_paths``,
 ``reset_mid_traffic`` and ``stash_modes`` (13 runs, all passed), and ``make pnr-synth-awl_ingress``
-gave 53,904 cells. The unit was not timed alone after the change.
+gave 53,904 cells. The unit was not timed alone after the change, and in the ninth full-size
+``make synth`` its worst path had +128 ps.
 
 In both runs the hold check before clock tree synthesis showed -7 ps (TNS -7,633 ps), which the
 credit change does not touch. ``scripts/synth_timing.tcl`` stops at its section of worst paths by
@@ -474,7 +475,8 @@ With the rank counted in P2 we ran, with ``dv/run_tests.sh`` and without coverag
   ``corner_set_all_held`` and ``smoke_paths``, from one build that also held the counter above,
   and ``perf_stream_miss`` (0.444) and ``perf_read_hits`` (0.500) again from a build without it.
 
-The other tests of the list were not run after this change.
+The other tests of the list were not run right after this change, and every test of the list
+passed in the later CI runs (top-level test plan, section "Status").
 
 After the freed entries were registered before the credit counters and the two entry vector
 functions moved into ``awl_ingress_pkg``, ``make lint`` and ``make elab`` passed, and these tests
