@@ -291,6 +291,18 @@ when that build used another compiler or ``TB_CXX_OPT`` (``build/tb/<config>/com
   again. With the top-level rows at their new cost the mutant step comes to about 45 CPU
   minutes, or about 28 once the table records the proof of ``M05`` on the current sources.
   Neither figure has been measured in a whole run of ``make mutants``.
+- The last ``.ci/run`` (clean clone, empty HOME, ``JOBS=8``, beside one layout on the 8-core
+  machine, load average 7 to 15) passed in 55 minutes and 217 CPU minutes. Lint, elaboration and
+  ``make test`` took 32.4 minutes and 102.3 CPU minutes for 134 jobs (230 passed, 1 known
+  failure). The three top-level builds took 1,463 (full), 1,185 (``one_credit``) and 1,095
+  (small) CPU seconds, and the largest runs were ``maint_bound`` (281) and the ``awl_data`` full
+  unit configuration (234). ``make mutants`` took 19.4 minutes and 96.0 CPU minutes. It reused 2
+  rows, the seven top-level rows took 55 to 172 CPU seconds each, and the proofs of ``M05``,
+  ``M08`` and ``M23`` took 1,019, 674 and 2,001 CPU seconds, because assertions added to their
+  files had changed the sources. The table now records those three proofs on the present
+  sources. ``make formal`` took 197 seconds and 18.9 CPU minutes, ``make coverage`` 9 seconds.
+  At 217 CPU minutes a 2-core run needs at least 109 minutes, and without the three proofs about
+  155 CPU minutes, or 78 minutes.
 
 Tests
 =====
@@ -1448,7 +1460,13 @@ These are the runs that this note records, oldest first:
   every miss without allocation judged by the model in every mode, ``quota_set_limit``,
   ``part_no_allocation``, the fifth phase of ``victim_tiers_traffic`` and the last part of
   ``in_priority``).
-- CI_STATUS
+- The last CI run, on the RTL and tests of this release (clean clone, empty HOME, ``JOBS=8``),
+  passed: 230 passed and ``axi_bready_after_reset`` failed as a listed known issue, every mutant
+  row kept the status of the table, the proofs passed, and coverage was 98.9% of lines (2,196 of
+  2,221) and of branches (724 of 732). It was the first CI run of the ``one_credit``
+  configuration, ``one_credit_slots``, ``part_mask_high_ways``, the credit tests sized from the
+  configured credits, the fill close time check of the data unit testbench and the assertions
+  added to the AXI, maintenance, stash, data, tracker and primitive units.
 
 ``dv/tests/known_issues.txt`` lists one run, ``axi_bready_after_reset`` (seed 1, small), which
 fails because ``o_axi_bready`` is low in the first cycle after each reset (README, known issues).
