@@ -417,7 +417,7 @@ The coverage builds of ``make test`` and CI were not used.
   top-level row compiled 2 to 8 files at ``-O0`` and missed the cache on exactly those, except
   ``M21`` and ``M22``, whose ``-O0`` files the run before had left in the cache.
 
-In the last ``.ci/run`` (``JOBS=8``), the step reused 4 rows and took 19.6 minutes and 131.9 CPU
+In the ``.ci/run`` before that change (``JOBS=8``), the step reused 4 rows and took 19.6 minutes and 131.9 CPU
 minutes. Its eight top-level rows started together and took 760 to 800 CPU seconds each, because
 56 to 84 of their 95 compiles missed the cache that ``make test`` had filled, for a reason not
 found. Run again after a ``make test`` of the same RTL, all seven top-level rows together missed
@@ -425,7 +425,13 @@ only the files their faults change. A top-level row now copies the objects of th
 from the build of ``make test`` instead of looking them up in the cache. The seven rows then took
 4.8 CPU minutes together, each killed by the test of its row (``python3 scripts/mutants.py run
 --rows M21 M22 M24 M25 M28 M30 M32 --skip-baseline --jobs 2``, on a copy of the table). A whole
-``make mutants`` has not been timed with this change.
+``make mutants`` was then timed in the last ``.ci/run``.
+
+In the last ``.ci/run``, with the shared objects, the step took 19.4 minutes and 96.0 CPU minutes
+and gave every row the status of the table. The seven top-level rows took 55 to 172 CPU seconds
+each. The proofs of ``M05``, ``M08`` and ``M23`` took 1,019, 674 and 2,001 CPU seconds, because
+assertions added at the ends of their files had changed the sources, and the table records the
+digests of those runs.
 
 Table
 =====
