@@ -417,8 +417,8 @@ The coverage builds of ``make test`` and CI were not used.
   top-level row compiled 2 to 8 files at ``-O0`` and missed the cache on exactly those, except
   ``M21`` and ``M22``, whose ``-O0`` files the run before had left in the cache.
 
-In the ``.ci/run`` before that change (``JOBS=8``), the step reused 4 rows and took 19.6 minutes and 131.9 CPU
-minutes. Its eight top-level rows started together and took 760 to 800 CPU seconds each, because
+In the ``.ci/run`` before the shared objects below (``JOBS=8``), the step reused 4 rows and took
+19.6 minutes and 131.9 CPU minutes. Its eight top-level rows started together and took 760 to 800 CPU seconds each, because
 56 to 84 of their 95 compiles missed the cache that ``make test`` had filled, for a reason not
 found. Run again after a ``make test`` of the same RTL, all seven top-level rows together missed
 only the files their faults change. A top-level row now copies the objects of the unchanged files
