@@ -30,8 +30,8 @@ mkdir -p "$build/coverage"
 declare -A config_defines=(
   [full]=""
   [small]="+define+AWL_SETS=16 +define+AWL_WAYS=4 +define+AWL_TRACKERS=8 +define+AWL_WB_ENTRIES=4"
-  [one_credit]="+define+AWL_SETS=16 +define+AWL_WAYS=4 +define+AWL_TRACKERS=8 +define+AWL_WB_ENTRIES=4 +define+AWL_WB_CREDITS=1 +define+AWL_ST_CREDITS=1"
 )
+config_defines[one_credit]="${config_defines[small]} +define+AWL_WB_CREDITS=1 +define+AWL_ST_CREDITS=1"
 
 # SELECTION
 declare -A want_top=()
