@@ -664,13 +664,15 @@ routed database, and ``syn/pnr_report.tcl`` now leaves decaps out with taps and 
      -
      -
      - 3,796 at 30% of the first detailed routing pass of the first run, 18,252 after the first
-       pass of the second run, MSHR_ROW
+       pass of the second run, 3,852 after the second and 3,141 after the third
      - +150.9 setup after clock tree synthesis, +84.6 after global routing (first run)
      -
      - first run stopped in detailed routing at 11.1 GB to free memory. Second run, with six
-       threads for detailed routing, MSHR_STOP
+       threads for detailed routing, stopped in its fourth pass at a peak of 16.6 GB, because the
+       router was taking off about a fifth of the violations per pass
      - first run 2.5 hours up to that point on a loaded machine, second run 1.5 hours to the end of
-       global routing and MSHR_TIME in detailed routing
+       global routing and 97 minutes in detailed routing, 45 of them at low priority beside a CI
+       run
    * - ``awl_tagpipe``
      -
      -
@@ -744,7 +746,11 @@ four passes. ``awl_tagpipe`` spent 1.5 hours in global routing, most of it in ov
 iterations, and met setup by 1.2 ps after the repair of global routing. It was stopped there,
 because its detailed routing would not have fitted in memory beside that of ``awl_mshr``.
 ``awl_mshr`` ended the first pass of detailed routing with 18,252 violations, six times as many
-as ``awl_data_fill``, and took 16.9 GB with six threads. MSHR_PARA
+as ``awl_data_fill``, and peaked at 16.6 GB with six threads. The router then took off about a
+fifth of the violations per pass (3,852 and 3,141 after the second and third), and the run was
+stopped in its fourth pass. Each of the three was laid out while other jobs ran, and until its
+scheduling group was given a higher priority a layout got about one core of the four it asked
+for.
 
 The RTL changes since the ninth full-size run are assertions and their registers in sections
 left out of synthesis, and comments, so the figures of this note hold for the RTL of this
