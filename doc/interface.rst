@@ -548,8 +548,15 @@ Memory port
 ===========
 
 Each line miss takes one tracker. Tracker ``t`` reads with ``ARID = t mod 16``, and read bursts of
-different IDs can return in any order with their beats interleaved. The slice accepts the first
-beat of a burst only when the fill buffer of that ID is free, and always accepts the second beat.
+different IDs can return in any order with their beats interleaved. Each read ID has one fill
+buffer. No AXI output depends on an AXI input within a cycle. R beats enter a two-beat input
+stage, and ``o_axi_rready`` comes from its registers. A beat leaves the stage, or passes straight through it, into the
+fill buffer of its ID, at most one beat per cycle. A second beat can always leave, and a first beat
+can leave once the fill buffer of its ID is free. Beats of one ID leave in order, and a beat can
+pass a waiting beat of another ID. ``o_axi_rready`` is low in a cycle only when two beats were
+waiting in the stage at the end of the cycle before, so it falls only in the cycle after a beat was
+taken. A fill buffer is freed by its fill command, which never waits for an R beat, so a full
+stage always drains.
 
 Each write-back entry ``e`` writes with ``AWID = e``. The order of AW across different lines is
 free. AW for a line is sent only after the B of the previous write burst for that line, so the
@@ -557,7 +564,11 @@ slice never has two write bursts for one line in flight, and the writes of one l
 slice order. The slice sends W beats in AW order, and the two beats of a burst are contiguous. Full
 lines are written with every strobe set. A partial write-around is written with its byte enables
 as strobes, and a beat can have no strobe set. The slice never reads a line from memory while a
-write-back entry for that line exists. ``o_axi_bready`` is high whenever the slice is out of reset.
+write-back entry for that line exists.
+
+``o_axi_bready`` and ``o_axi_rready`` are low while ``i_rst_n`` is low and in the first cycle after
+it. From the second cycle on, ``o_axi_bready`` is high and ``o_axi_rready`` follows the rule above.
+No AW can have been sent before then, so no B is missed.
 
 Dirty data reaches memory exactly once for every eviction or clean of a dirty line.
 
@@ -621,8 +632,10 @@ Reset
 Reset clears all control state. RAM contents are not reset and are never read before they are
 written. After ``i_rst_n`` rises, the slice invalidates every tag row, all four tag banks in
 parallel, in ``SETS / 4`` cycles. Until that walk ends, the request and write-data ``ready``
-outputs are low, no credit is returned and every output ``valid`` is low. ``o_axi_bready`` and
-``o_axi_rready`` are low while ``i_rst_n`` is low.
+outputs are low, no credit is returned and every output ``valid`` is low. Every ready, valid and
+credit output of the slice, ``o_axi_bready``, ``o_axi_rready`` and ``o_apb_pready`` included, is low
+in every cycle in which ``i_rst_n`` is low, the first one included, because each is gated with
+``i_rst_n``.
 
 The start-up cycles are fixed. We count the first cycle with ``i_rst_n`` high as cycle 1:
 

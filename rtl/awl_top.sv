@@ -266,6 +266,26 @@ module awl_top
   logic                                           inj_parity;
   logic                                           inj_parity_done;
 
+  // HANDSHAKES BEFORE THE RESET GATE
+  logic                                           creq_ready;
+  logic                                           cwd_ready;
+  logic                                           sreq_ready;
+  logic                                           swd_ready;
+  logic                                           crsp_valid;
+  logic                                           ccmp_valid;
+  logic                                           scmp_valid;
+  logic                                           hint_valid;
+  logic                                           crd_rd;
+  logic                                           crd_wb;
+  logic                                           crd_st;
+  logic                                           axi_awvalid;
+  logic                                           axi_wvalid;
+  logic                                           axi_arvalid;
+  logic                                           axi_bready;
+  logic                                           axi_rready;
+  logic                                           apb_pready;
+  logic                                           apb_pslverr;
+
   // INGRESS
   awl_ingress #(
       .SETS      (SETS),
@@ -277,27 +297,27 @@ module awl_top
       .i_rst_n            (i_rst_n),
       .i_slice_id         (i_slice_id),
       .i_creq_valid       (i_creq_valid),
-      .o_creq_ready       (o_creq_ready),
+      .o_creq_ready       (creq_ready),
       .i_creq_addr        (i_creq_addr),
       .i_creq_opcode      (i_creq_opcode),
       .i_creq_pid         (i_creq_pid),
       .i_creq_src         (i_creq_src),
       .i_creq_tag         (i_creq_tag),
       .i_cwd_valid        (i_cwd_valid),
-      .o_cwd_ready        (o_cwd_ready),
+      .o_cwd_ready        (cwd_ready),
       .i_cwd_data         (i_cwd_data),
       .i_cwd_be           (i_cwd_be),
       .i_cwd_last         (i_cwd_last),
-      .o_ccmp_valid       (o_ccmp_valid),
+      .o_ccmp_valid       (ccmp_valid),
       .i_ccmp_ready       (i_ccmp_ready),
       .o_ccmp_src         (o_ccmp_src),
       .o_ccmp_tag         (o_ccmp_tag),
       .o_ccmp_status      (o_ccmp_status),
-      .o_crd_rd           (o_crd_rd),
-      .o_crd_wb           (o_crd_wb),
-      .o_crd_st           (o_crd_st),
+      .o_crd_rd           (crd_rd),
+      .o_crd_wb           (crd_wb),
+      .o_crd_st           (crd_st),
       .i_sreq_valid       (i_sreq_valid),
-      .o_sreq_ready       (o_sreq_ready),
+      .o_sreq_ready       (sreq_ready),
       .i_sreq_addr        (i_sreq_addr),
       .i_sreq_opcode      (i_sreq_opcode),
       .i_sreq_pid         (i_sreq_pid),
@@ -306,11 +326,11 @@ module awl_top
       .i_sreq_hint        (i_sreq_hint),
       .i_sreq_core        (i_sreq_core),
       .i_swd_valid        (i_swd_valid),
-      .o_swd_ready        (o_swd_ready),
+      .o_swd_ready        (swd_ready),
       .i_swd_data         (i_swd_data),
       .i_swd_be           (i_swd_be),
       .i_swd_last         (i_swd_last),
-      .o_scmp_valid       (o_scmp_valid),
+      .o_scmp_valid       (scmp_valid),
       .i_scmp_ready       (i_scmp_ready),
       .o_scmp_src         (o_scmp_src),
       .o_scmp_tag         (o_scmp_tag),
@@ -480,17 +500,17 @@ module awl_top
       .o_axi_awcache    (o_axi_awcache),
       .o_axi_awprot     (o_axi_awprot),
       .o_axi_awqos      (o_axi_awqos),
-      .o_axi_awvalid    (o_axi_awvalid),
+      .o_axi_awvalid    (axi_awvalid),
       .i_axi_awready    (i_axi_awready),
       .o_axi_wdata      (o_axi_wdata),
       .o_axi_wstrb      (o_axi_wstrb),
       .o_axi_wlast      (o_axi_wlast),
-      .o_axi_wvalid     (o_axi_wvalid),
+      .o_axi_wvalid     (axi_wvalid),
       .i_axi_wready     (i_axi_wready),
       .i_axi_bid        (i_axi_bid),
       .i_axi_bresp      (i_axi_bresp),
       .i_axi_bvalid     (i_axi_bvalid),
-      .o_axi_bready     (o_axi_bready),
+      .o_axi_bready     (axi_bready),
       .o_axi_arid       (o_axi_arid),
       .o_axi_araddr     (o_axi_araddr),
       .o_axi_arlen      (o_axi_arlen),
@@ -500,14 +520,14 @@ module awl_top
       .o_axi_arcache    (o_axi_arcache),
       .o_axi_arprot     (o_axi_arprot),
       .o_axi_arqos      (o_axi_arqos),
-      .o_axi_arvalid    (o_axi_arvalid),
+      .o_axi_arvalid    (axi_arvalid),
       .i_axi_arready    (i_axi_arready),
       .i_axi_rid        (i_axi_rid),
       .i_axi_rdata      (i_axi_rdata),
       .i_axi_rresp      (i_axi_rresp),
       .i_axi_rlast      (i_axi_rlast),
       .i_axi_rvalid     (i_axi_rvalid),
-      .o_axi_rready     (o_axi_rready),
+      .o_axi_rready     (axi_rready),
       .i_ar_valid       (ar_valid),
       .o_ar_ready       (ar_ready),
       .i_ar_trk         (ar_trk),
@@ -552,7 +572,7 @@ module awl_top
       .o_slot_release     (slot_release),
       .o_slot_release_cls (slot_release_cls),
       .o_slot_release_slot(slot_release_slot),
-      .o_rsp_valid        (o_crsp_valid),
+      .o_rsp_valid        (crsp_valid),
       .i_rsp_ready        (i_crsp_ready),
       .o_rsp_data         (o_crsp_data),
       .o_rsp_src          (o_crsp_src),
@@ -622,7 +642,7 @@ module awl_top
       .i_slot_release     (slot_release),
       .i_slot_release_cls (slot_release_cls),
       .i_slot_release_slot(slot_release_slot),
-      .o_hint_valid       (o_hint_valid),
+      .o_hint_valid       (hint_valid),
       .i_hint_ready       (i_hint_ready),
       .o_hint_core        (o_hint_core),
       .o_hint_line        (o_hint_line),
@@ -645,8 +665,8 @@ module awl_top
       .i_apb_pstrb      (i_apb_pstrb),
       .i_apb_pprot      (i_apb_pprot),
       .o_apb_prdata     (o_apb_prdata),
-      .o_apb_pready     (o_apb_pready),
-      .o_apb_pslverr    (o_apb_pslverr),
+      .o_apb_pready     (apb_pready),
+      .o_apb_pslverr    (apb_pslverr),
       .o_irq            (o_irq),
       .o_misroute_en    (misroute_en),
       .o_stash_mode     (stash_mode),
@@ -689,5 +709,41 @@ module awl_top
       .o_inj_parity     (inj_parity),
       .i_inj_parity_done(inj_parity_done)
   );
+
+  // PORTS IN RESET
+  // These outputs come from unit registers, which clear only at the first clock edge of a reset.
+  // The gate keeps them low from the first cycle in which i_rst_n is low, so no transfer is made
+  // while the logic behind a port is in reset.
+  assign o_creq_ready  = i_rst_n && creq_ready;
+  assign o_cwd_ready   = i_rst_n && cwd_ready;
+  assign o_sreq_ready  = i_rst_n && sreq_ready;
+  assign o_swd_ready   = i_rst_n && swd_ready;
+  assign o_crsp_valid  = i_rst_n && crsp_valid;
+  assign o_ccmp_valid  = i_rst_n && ccmp_valid;
+  assign o_scmp_valid  = i_rst_n && scmp_valid;
+  assign o_hint_valid  = i_rst_n && hint_valid;
+  assign o_crd_rd      = i_rst_n && crd_rd;
+  assign o_crd_wb      = i_rst_n && crd_wb;
+  assign o_crd_st      = i_rst_n && crd_st;
+  assign o_axi_awvalid = i_rst_n && axi_awvalid;
+  assign o_axi_wvalid  = i_rst_n && axi_wvalid;
+  assign o_axi_arvalid = i_rst_n && axi_arvalid;
+  assign o_axi_bready  = i_rst_n && axi_bready;
+  assign o_axi_rready  = i_rst_n && axi_rready;
+  assign o_apb_pready  = i_rst_n && apb_pready;
+  assign o_apb_pslverr = i_rst_n && apb_pslverr;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  property p_ports_quiet_in_reset;
+    @(posedge i_clk) !i_rst_n |-> !(o_creq_ready || o_cwd_ready || o_sreq_ready || o_swd_ready ||
+                                    o_crsp_valid || o_ccmp_valid || o_scmp_valid || o_hint_valid ||
+                                    o_crd_rd || o_crd_wb || o_crd_st || o_axi_awvalid ||
+                                    o_axi_wvalid || o_axi_arvalid || o_axi_bready ||
+                                    o_axi_rready || o_apb_pready || o_apb_pslverr);
+  endproperty
+  assert property (p_ports_quiet_in_reset)
+  else $error("awl_top: handshake output high in reset");
+`endif
 
 endmodule
