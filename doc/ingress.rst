@@ -53,7 +53,8 @@ Each class has its own header entries, numbered by ``op.slot`` within the class.
      - core reads and the reserved core opcode
      - ``RD_CREDITS``
      - none
-     - at commit, or when the ERR response is taken
+     - at commit, or when ``awl_data`` takes the ERR response (``i_err_rsp_ready``), which can be
+       before the response is taken at the port
    * - WB
      - core full-line and partial writes
      - ``WB_CREDITS``

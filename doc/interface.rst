@@ -327,9 +327,10 @@ Transactions
 Reads
 -----
 
-A read (core port, opcode 0) returns one line in two beats on the response channel. The beats of
-one response are contiguous, beat 0 first, and ``o_crsp_last`` marks beat 1. Responses to different
-reads can come in any order, also for reads to the same line. The status is the same on both beats:
+A read (core port, opcode 0) returns one line in two beats on the response channel. Beat 0 comes
+first, and beat 1, with ``o_crsp_last`` high, is valid in the cycle after beat 0 is taken, so the
+beats of one response are contiguous. Responses to different reads can come in any order, also
+for reads to the same line. The status is the same on both beats:
 
 - OK: the data is the line's latest value in slice order.
 - POISON: at least one 64-bit word of the line had an uncorrectable error. The words without an
@@ -344,7 +345,8 @@ A full-line write (opcode 1) replaces the line. A partial write (opcode 2) repla
 enables are set and leaves the others. Each write has two data beats on its class's data channel.
 Write data is sent in request order, and the beats of a write can be sent in the cycle its request
 is accepted or later, never earlier. ``o_cwd_ready`` (``o_swd_ready``) is low while no accepted
-write is waiting for data. Byte enables are ignored for full-line writes.
+write is waiting for data. Byte enables are ignored for full-line writes. A full-line write or
+stash that misses and allocates installs the line without reading memory.
 
 Every write gets exactly one completion once it has committed, with status OK, or ERR when it was
 misrouted or illegal. A completion says that every later read of the line, from any requester,
@@ -373,13 +375,14 @@ A stash is a write on the stash port. What it does depends on the stash mode reg
      - written to memory, no allocation
    * - LLC plus hint
      - as LLC only, then a hint if ``i_sreq_hint``
-     - as LLC only, then a hint if ``i_sreq_hint``
+     - as LLC only, then a hint if ``i_sreq_hint`` and the line was allocated
      - written to memory, no allocation, no hint
 
 A stash takes the stash mode in force in the cycle it is accepted, so a mode change applies to
-stashes accepted after it. A full-line stash miss whose partition is at or over its maximum occupancy (whatever its enforcement
-mode) is written through to memory without allocating, and sends no hint. A stash allocation
-follows its partition's way mask and quota but ignores the partition's no-allocate policy.
+stashes accepted after it. A full-line stash miss does not allocate when its partition is at or
+over its maximum occupancy (whatever its enforcement mode) or has an empty way mask in way-mask or
+quota mode. It is then written through to memory and sends no hint. A stash allocation follows its
+partition's way mask and quota but ignores the partition's no-allocate policy.
 
 A hint is queued only after the stash's data has been written into the cache's data bank. The hint
 queue holds 32 hints. A new hint equal to a queued one (same line and core) is merged into it. A
@@ -389,6 +392,10 @@ merged into it and is not sent again. A stalled hint channel never stalls a requ
 
 Flow control
 ============
+
+Every output valid of a valid/ready channel (``o_crsp_valid``, ``o_ccmp_valid``,
+``o_scmp_valid``, ``o_hint_valid``, ``o_axi_awvalid``, ``o_axi_wvalid`` and ``o_axi_arvalid``)
+stays high with its payload unchanged until the handshake, or until a reset.
 
 Credits
 -------
@@ -402,10 +409,10 @@ out of reset and its initialization is done), so a full class never blocks anoth
 
 After reset and the tag initialization walk, the slice returns ``RD_CREDITS``, ``WB_CREDITS`` and
 ``ST_CREDITS`` credits, one per cycle on each class's line. A read's credit comes back once the read
-has committed (or been answered, when misrouted or illegal). A write's or stash's credit comes back
-once its data has been taken from the ingress buffer into a data bank or the write-back buffer,
-and its completion has been accepted. Requesters clear their credit counters whenever the slice is
-reset.
+has committed. The credit of a misrouted or illegal read can come back before its ERR response has
+been taken. A write's or stash's credit comes back once its data has been taken from the ingress
+buffer into a data bank or the write-back buffer, and its completion has been accepted. Requesters
+clear their credit counters whenever the slice is reset.
 
 Response and completion channels must be drained by the receiver without depending on any request
 channel. Backpressure on them delays the slice but never loses data.
@@ -449,7 +456,7 @@ Where requests meet
      - a tracker is allocated, and its AXI read waits until that entry's B has arrived
    * - write or stash to a line in the write-back buffer
      - sleeps until the entry is freed, then runs normally
-   * - miss to a set whose candidate ways are all held by trackers
+   * - allocating miss to a set whose candidate ways are all held by trackers
      - sleeps until a tracker closes
    * - two misses of one set in flight
      - always get different ways
@@ -492,7 +499,7 @@ partition ID. The owner of a line is the partition that allocated it, and hits n
 
 Enforcement modes:
 
-- Off: a miss may allocate into any way. Mask and quota are ignored.
+- Off: a miss of the partition may allocate into any way, and its own mask and quota are ignored.
 - Way mask: victims are chosen only among the ways of the mask.
 - Way mask plus quota: as way mask, and a partition whose occupancy is at or over its maximum may
   replace only its own lines, and an invalid way is not one of them. If it has no own line in the
@@ -501,14 +508,14 @@ Enforcement modes:
   chooses again.
 
 A miss that does not allocate (no-allocate policy, quota with no own line, or an empty mask) is
-still served. A read is answered from the fill buffer, a full-line write is written through to
-memory, and a partial write is written around.
+still served, and it never waits for a held way, even in a set whose ways are all held by
+trackers. A read is answered from the fill buffer, a full-line write is written through to memory,
+and a partial write is written around.
 
 The way mask has 16 bits at every size, and bit ``w`` allows way ``w``. Bits at or above ``WAYS``
 are ignored. They matter only in builds with fewer than 16 ways, such as the small test
 configuration and the formal build. A mask with no bit set below ``WAYS`` is an empty mask. In
-way-mask and quota modes a miss of its partition does not allocate and is served as above at once,
-because an empty mask is not a set whose candidate ways are all held. A mask with bits set both
+way-mask and quota modes a miss of its partition does not allocate. A mask with bits set both
 below and above ``WAYS`` allocates only into its ways below ``WAYS``. What the mask registers read
 back is given in the register map document (section "Partition staging").
 
@@ -522,6 +529,9 @@ The victim is chosen by tier, lowest first:
 #. lines whose owner is over its maximum (occupancy > maximum)
 #. lines whose owner is above its minimum (occupancy > minimum)
 #. all other lines
+
+The tiers compare the owner's occupancy with the owner's maximum and minimum whatever the owner's
+enforcement mode.
 
 Within a tier the replacement is 2-bit RRIP: a new line is inserted with RRPV 2, a hit sets RRPV 0,
 and the victim is the lowest-numbered way with the highest RRPV. The candidate ways are aged in the
@@ -583,11 +593,13 @@ Errors
    * - misrouted request (``CTRL.MISROUTE_EN`` set)
      - never enters the pipeline. A read gets a response with status ERR, a write or stash a
        completion with status ERR, and the write's data is discarded. The address is logged in
-       ``MISROUTE_LOG``, ``MISROUTE_COUNT`` is incremented and ``IRQ_STATUS.MISROUTE`` is set.
+       ``MISROUTE_LOG``, ``MISROUTE_COUNT`` is incremented and ``IRQ_STATUS.MISROUTE`` is set. A
+       request takes the ``CTRL.MISROUTE_EN`` in force in the cycle it is accepted.
    * - reserved opcode (core), read or reserved opcode (stash port)
-     - handled like a misroute without log or count. A reserved opcode on the core port uses an
-       RD credit and gets an ERR response. A read or reserved opcode on the stash port uses an ST
-       credit, sends no data and gets an ERR completion.
+     - handled like a misroute, but without log, count or ``IRQ_STATUS.MISROUTE`` unless it is
+       also misrouted. A reserved opcode on the core port uses an RD credit and gets an ERR
+       response. A read or reserved opcode on the stash port uses an ST credit, sends no data and
+       gets an ERR completion.
    * - RRESP not OKAY on either beat of a fill
      - every read merged into the tracker gets status ERR. A way allocated for the line is
        invalidated (its owner's counter is decremented) before the tracker frees. Logged in
@@ -681,9 +693,9 @@ Lines written after the walk has passed their set keep their new state. The comm
 when the walk has committed its last operation and every write-back entry that was occupied at that
 moment, including one taken by that commit, has been freed, so that every line that was dirty
 before the command is in memory. Completion clears ``MAINT_STATUS.BUSY``, sets
-``MAINT_STATUS.DONE`` and ``IRQ_STATUS.MAINT_DONE``, and sets ``MAINT_STATUS.WR_ERR`` if any
-BRESP error arrived while the command ran. A command written while one runs is refused with
-``o_apb_pslverr``.
+``MAINT_STATUS.DONE`` and ``IRQ_STATUS.MAINT_DONE``, and sets ``MAINT_STATUS.WR_ERR`` on a
+BRESP error in the window that the register map gives (section "Maintenance"). A command written
+while one runs is refused with ``o_apb_pslverr``.
 
 The command adds two short latencies to its walk and write-backs:
 

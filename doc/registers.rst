@@ -22,6 +22,7 @@ An access gets ``PSLVERR`` and changes nothing when:
 - it sets ``MAINT_CMD.START`` while a maintenance command is running (``MAINT_STATUS.BUSY``).
 
 Reads ignore ``PSTRB`` and ``PPROT``. A refused read returns 0. Reads of write-only fields return 0.
+Bits outside the fields read as 0, and writes to them are ignored.
 Access types: RW read-write, RO read-only, W1C write one to clear, WO write-only (reads as 0).
 
 Map
@@ -227,7 +228,8 @@ Map
      - ``EVICT_COUNT``
      - RO
      - 0
-     - valid lines evicted or invalidated, by any operation, wrapping
+     - valid lines evicted or invalidated, by any operation, wrapping. A way dropped for a tag
+       parity error is not counted
    * - 0x0CC
      - ``WB_COUNT``
      - RO
@@ -320,10 +322,12 @@ arbiter. It counts the operations that commit (returned ones are retried by the 
 later, in any order). When all ``SETS`` x ``WAYS`` have committed, it records the write-back entries
 that are occupied at that commit, including one taken by that commit, and waits until each of them
 has been freed at least once. Entries allocated later do not hold it. It then clears ``BUSY``, sets
-``DONE`` and ``IRQ_STATUS.MAINT_DONE``, and sets ``WR_ERR`` if a BRESP error arrived while the
-command ran, from the cycle after the access phase of the ``START`` write to the completion. An
-error that arrives in the access phase itself belongs to the writes before the command and is
-not counted. A reset drops the command.
+``DONE`` and ``IRQ_STATUS.MAINT_DONE``, and sets ``WR_ERR`` if a BRESP error was handshaked on the
+AXI port from the setup phase of the ``START`` write to the third cycle before the first cycle in
+which ``MAINT_STATUS`` shows the completion (as the setup phase of a read). An error reaches the
+engine two cycles after its handshake, which is why the window starts before the command. The B of
+the last recorded entry always falls inside it, and an error handshaked outside it is not counted.
+A reset drops the command.
 
 Completion bound
 ----------------
