@@ -559,13 +559,14 @@ Memory port
 
 Each line miss takes one tracker. Tracker ``t`` reads with ``ARID = t mod 16``, and read bursts of
 different IDs can return in any order with their beats interleaved. Each read ID has one fill
-buffer. No AXI output depends on an AXI input within a cycle. R beats enter a two-beat input
+buffer. No AXI output depends on an AXI input within a cycle (``i_rst_n``, which gates the valids
+and readies as section "Reset" says, is not an AXI input here). R beats enter a two-beat input
 stage, and ``o_axi_rready`` comes from its registers. A beat leaves the stage, or passes straight through it, into the
-fill buffer of its ID, at most one beat per cycle. A second beat can always leave, and a first beat
-can leave once the fill buffer of its ID is free. Beats of one ID leave in order, and a beat can
-pass a waiting beat of another ID. ``o_axi_rready`` is low in a cycle only when two beats were
-waiting in the stage at the end of the cycle before, so it falls only in the cycle after a beat was
-taken. A fill buffer is freed by its fill command, which never waits for an R beat, so a full
+fill buffer of its ID, at most one beat per cycle. A second beat can leave once its first beat has
+left, and a first beat can leave once the fill buffer of its ID is free. Beats of one ID leave in order, and a beat can
+pass a waiting beat of another ID. Out of reset, ``o_axi_rready`` is low in a cycle only when two
+beats were waiting in the stage at the end of the cycle before, so it falls only in the cycle after
+a beat was taken. A fill buffer is freed by its fill command, which never waits for an R beat, so a full
 stage always drains.
 
 Each write-back entry ``e`` writes with ``AWID = e``. The order of AW across different lines is
@@ -647,7 +648,8 @@ parallel, in ``SETS / 4`` cycles. Until that walk ends, the request and write-da
 outputs are low, no credit is returned and every output ``valid`` is low. Every ready, valid and
 credit output of the slice, ``o_axi_bready``, ``o_axi_rready`` and ``o_apb_pready`` included, is low
 in every cycle in which ``i_rst_n`` is low, the first one included, because each is gated with
-``i_rst_n``.
+``i_rst_n``. So are ``o_apb_prdata`` and ``o_apb_pslverr``. A valid can therefore fall without a
+handshake when a reset comes.
 
 The start-up cycles are fixed. We count the first cycle with ``i_rst_n`` high as cycle 1:
 
@@ -673,9 +675,11 @@ APB is usable from the first cycle after reset. A maintenance command written du
 held and starts when the walk ends.
 
 A reset in mid-traffic drops all work in flight, including dirty lines in the cache and in the
-write-back buffer. ``i_rst_n`` is the AXI interface reset (ARESETn): the memory side must be reset
-together with the slice, and requesters clear their credits, as AXI4 requires of both ends of an
-interface.
+write-back buffer. ``i_rst_n`` is the AXI interface reset (ARESETn), so the memory side must be
+reset together with the slice, as AXI4 requires of both ends of an interface. The requesters and
+the hint receiver are reset with the slice too. Each clears its credit counters and drops what it
+had partly sent or received when ``i_rst_n`` fell: a request not yet taken, the remaining data
+beats of an accepted write or stash, and the remaining beat of a response.
 
 Maintenance
 ===========
@@ -914,9 +918,11 @@ Trackers, write-back entries and memory (``awl_mshr``, ``awl_axi``)
   channel ready.
 - ``o_ar_*`` carries a tracker and line to ``awl_axi``, which keeps a per-ID FIFO of trackers
   (depth ``ceil(TRACKERS / 16)``, 1 at the formal size, where only IDs 0 to 3 are used) and takes
-  an AR only while the FIFO of its ID has room. It passes R beats to the fill buffers (``o_r_*``)
-  and reports ``o_fill_done_*`` after the second beat. The first beat of a burst is taken only
-  while ``i_fill_buf_busy[id]`` is low.
+  an AR only while the FIFO of its ID has room. It passes R beats from its input stage to the fill
+  buffers (``o_r_*``) and reports ``o_fill_done_*`` with the second beat. A beat's RRESP, the pop
+  of the tracker FIFO and the fill report follow the beat when it leaves the stage, not when the
+  port takes it. The first beat of a burst leaves the stage only while ``i_fill_buf_busy[id]`` is
+  low.
 - A write-back entry issues AW (``o_aw_*``) once ``i_wb_ready_valid`` has marked its data present.
   ``awl_axi`` reads the line store for W (``o_ls_rd_*``, data one cycle later) and reports B by
   ``o_b_*``. The entry is freed after its B when its forward count is zero, with a pulse on
@@ -932,8 +938,8 @@ Data banks (``awl_data``)
 - A fill command (``i_fill``) answers each reader from the fill buffer and, with a way, writes the
   line into its bank after every older queued command for that row. ``o_fill_closed_*`` reports
   the bank write granted, or the command accepted when there is no way. The fill buffer stays
-  busy until its readers are answered. The command can be accepted in the cycle of the burst's
-  second R beat or later.
+  busy until its readers are answered. The command can be accepted in the cycle in which the
+  burst's second beat reaches ``awl_data`` (``o_r_*``) or later.
 - The slot read port reads a whole line and its byte enables from an ingress slot. At most one
   slot is read per cycle, named by ``o_slot_rd_cls`` and ``o_slot_rd_slot`` while
   ``o_slot_rd_valid`` is high. ``i_slot_rd_data`` and ``i_slot_rd_be`` carry that line in the next

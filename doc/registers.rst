@@ -8,8 +8,10 @@ phase, so there are no wait states. The C header ``sw/awl_regs.h`` gives the sam
 with an offset, a reset value and a shift and mask for every field.
 
 The port is usable from the first cycle after reset and does not wait for the tag initialization
-walk. While ``i_rst_n`` is low, ``PREADY``, ``PSLVERR`` and ``PRDATA`` are low. An access phase
-that began while the block was in reset gets one wait state and then completes normally.
+walk. While ``i_rst_n`` is low, ``PREADY``, ``PSLVERR`` and ``PRDATA`` are low, the first cycle
+included. An access phase that began while the block was in reset, or that had not completed when
+the reset came, gets one wait state after the reset and then completes as an access set up in the
+first cycle after it. A read returns the value after the reset.
 
 A read returns the register value at the setup phase of its access. A write takes effect at the end
 of its access phase, so a read right behind it sees the new value.

@@ -285,6 +285,7 @@ module awl_top
   logic                                           axi_rready;
   logic                                           apb_pready;
   logic                                           apb_pslverr;
+  logic        [APB_DATA_W-1:0]                   apb_prdata;
 
   // INGRESS
   awl_ingress #(
@@ -664,7 +665,7 @@ module awl_top
       .i_apb_pwdata     (i_apb_pwdata),
       .i_apb_pstrb      (i_apb_pstrb),
       .i_apb_pprot      (i_apb_pprot),
-      .o_apb_prdata     (o_apb_prdata),
+      .o_apb_prdata     (apb_prdata),
       .o_apb_pready     (apb_pready),
       .o_apb_pslverr    (apb_pslverr),
       .o_irq            (o_irq),
@@ -732,6 +733,7 @@ module awl_top
   assign o_axi_rready  = i_rst_n && axi_rready;
   assign o_apb_pready  = i_rst_n && apb_pready;
   assign o_apb_pslverr = i_rst_n && apb_pslverr;
+  assign o_apb_prdata  = i_rst_n ? apb_prdata : '0;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -740,7 +742,8 @@ module awl_top
                                     o_crsp_valid || o_ccmp_valid || o_scmp_valid || o_hint_valid ||
                                     o_crd_rd || o_crd_wb || o_crd_st || o_axi_awvalid ||
                                     o_axi_wvalid || o_axi_arvalid || o_axi_bready ||
-                                    o_axi_rready || o_apb_pready || o_apb_pslverr);
+                                    o_axi_rready || o_apb_pready || o_apb_pslverr ||
+                                    (o_apb_prdata != '0));
   endproperty
   assert property (p_ports_quiet_in_reset)
   else $error("awl_top: handshake output high in reset");
