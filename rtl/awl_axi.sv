@@ -94,6 +94,7 @@ module awl_axi
   localparam int W_SKID_DEPTH = 2;
   localparam int W_SKID_CNT_W = $clog2(W_SKID_DEPTH + 1);
   localparam int WQ_CNT_W = $clog2(WB_ENTRIES + 1);
+  localparam int STAGE_DEPTH = 2;  // R beats held while RREADY is registered
 
   // Out of reset
   logic                                  run_r;
@@ -108,18 +109,37 @@ module awl_axi
   logic [     AXI_IDS-1:0]               ar_fifo_empty;
   logic [     AXI_IDS-1:0][TRK_HI_W-1:0] ar_fifo_hi;
 
-  // R
-  logic [     AXI_IDS-1:0]               r_burst_r;  // first beat taken, second pending
+  // R input stage
+  logic                                  rready_r;
+  logic                                  r_accept;
+  logic                                  r_in_bad;
+  logic                                  r_in_held;  // an older beat of the incoming ID waits
+  logic                                  r_pass;
+  logic [ STAGE_DEPTH-1:0]               stage_valid_r;
+  logic [ STAGE_DEPTH-1:0]               stage_valid_nxt;
+  logic [ STAGE_DEPTH-1:0][AXI_ID_W-1:0] stage_id_r;
+  logic [ STAGE_DEPTH-1:0][  BEAT_W-1:0] stage_data_r;
+  logic [ STAGE_DEPTH-1:0]               stage_bad_r;  // RRESP not OKAY
+  logic                                  stage_old_r;  // older slot while both are full
+  logic [ STAGE_DEPTH-1:0]               stage_can;
+  logic [ STAGE_DEPTH-1:0]               stage_go;
+  logic                                  stage_push;
+  logic                                  stage_slot;
+
+  // R beat leaving the stage
+  logic                                  leave_valid;
+  logic [    AXI_ID_W-1:0]               leave_id;
+  logic [      BEAT_W-1:0]               leave_data;
+  logic                                  leave_bad;
+  logic                                  leave_last;
+  logic [     AXI_IDS-1:0]               r_burst_r;  // first beat left, second pending
   logic [     AXI_IDS-1:0]               r_burst_nxt;
   logic [     AXI_IDS-1:0]               r_err_r;  // RRESP error on the first beat
   logic [     AXI_IDS-1:0]               r_err_nxt;
-  logic [     AXI_IDS-1:0]               r_ok_r;  // a beat of this ID can be taken
+  logic [     AXI_IDS-1:0]               r_ok_r;  // the next beat of this ID can leave
   logic [     AXI_IDS-1:0]               r_ok_nxt;
   logic [     AXI_IDS-1:0]               r_first_take;
   logic [     AXI_IDS-1:0]               r_first_take_r;
-  logic                                  r_take;
-  logic                                  r_take_last;
-  logic                                  r_bad;
   logic                                  r_valid_r;
   logic [    AXI_ID_W-1:0]               r_id_r;
   logic                                  r_beat_r;
@@ -209,7 +229,7 @@ module awl_axi
       logic pop;
 
       assign push = ar_push && (ar_id == AXI_ID_W'(id));
-      assign pop  = r_take_last && (i_axi_rid == AXI_ID_W'(id));
+      assign pop  = leave_last && (leave_id == AXI_ID_W'(id));
 
       // Count output left open
       /* verilator lint_off PINCONNECTEMPTY */
@@ -235,32 +255,103 @@ module awl_axi
     end
   end
 
-  // R ACCEPT
-  // A first beat waits for its ID's fill buffer. A second beat is always taken, because another
-  // ID's first beat may sit behind it.
-  // RREADY picks a registered accept bit by RID, because the rule computed from RID in the same
-  // cycle did not fit between the input and output delays of the port. The bits use the busy
-  // flags of the cycle before and count a buffer as busy for two cycles after its first beat,
-  // until the flag of awl_data has risen, so they are never less strict than the rule.
-  assign o_axi_rready = r_ok_r[i_axi_rid];
-  assign r_take       = i_axi_rvalid && o_axi_rready;
-  assign r_take_last  = r_take && r_burst_r[i_axi_rid];
-  assign r_bad        = (i_axi_rresp != AXI_RESP_OKAY);
+  // R INPUT STAGE
+  // RREADY comes from a flop and is high while the stage has room for one more beat, so no
+  // AXI input reaches an AXI output in the same cycle.
+  assign o_axi_rready = rready_r;
+  assign r_accept     = i_axi_rvalid && rready_r;
+  assign r_in_bad     = (i_axi_rresp != AXI_RESP_OKAY);
+
+  // Leave choice
+  // A beat can go when r_ok_r allows the next beat of its ID and no older beat of that ID waits.
+  // The older slot goes first, and the incoming beat passes through only when neither can go.
+  always_comb begin
+    for (int slot = 0; slot < STAGE_DEPTH; slot++) begin
+      stage_can[slot] = stage_valid_r[slot] && r_ok_r[stage_id_r[slot]] &&
+          !(stage_valid_r[1-slot] && (stage_old_r == 1'(1 - slot)) &&
+            (stage_id_r[1-slot] == stage_id_r[slot]));
+    end
+    for (int slot = 0; slot < STAGE_DEPTH; slot++) begin
+      stage_go[slot] = stage_can[slot] && !(stage_can[1-slot] && (stage_old_r == 1'(1 - slot)));
+    end
+  end
+
+  assign r_in_held = (stage_valid_r[0] && (stage_id_r[0] == i_axi_rid)) ||
+      (stage_valid_r[1] && (stage_id_r[1] == i_axi_rid));
+  assign r_pass = r_accept && r_ok_r[i_axi_rid] && !r_in_held && (stage_can == '0);
+
+  always_comb begin
+    leave_valid = 1'b1;
+    leave_id    = i_axi_rid;
+    leave_data  = i_axi_rdata;
+    leave_bad   = r_in_bad;
+    if (stage_go[0]) begin
+      leave_id   = stage_id_r[0];
+      leave_data = stage_data_r[0];
+      leave_bad  = stage_bad_r[0];
+    end else if (stage_go[1]) begin
+      leave_id   = stage_id_r[1];
+      leave_data = stage_data_r[1];
+      leave_bad  = stage_bad_r[1];
+    end else begin
+      leave_valid = r_pass;
+    end
+  end
+
+  // Stage fill
+  assign stage_push = r_accept && !r_pass;
+  assign stage_slot = stage_valid_r[0];
+
+  always_comb begin
+    stage_valid_nxt = stage_valid_r & ~stage_go;
+    if (stage_push) begin
+      stage_valid_nxt[stage_slot] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_valid_r <= '0;
+      stage_old_r   <= 1'b0;
+      rready_r      <= 1'b0;
+    end else begin
+      stage_valid_r <= stage_valid_nxt;
+      rready_r      <= !(&stage_valid_nxt);
+      if (stage_push) begin
+        stage_old_r <= !stage_slot;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (stage_push) begin
+      stage_id_r[stage_slot]   <= i_axi_rid;
+      stage_data_r[stage_slot] <= i_axi_rdata;
+      stage_bad_r[stage_slot]  <= r_in_bad;
+    end
+  end
+
+  // R LEAVE
+  // A first beat waits for the fill buffer of its ID, and a second beat can always leave. The
+  // accept bits use the busy flags of the cycle before and count a buffer as busy for two cycles
+  // after its first beat left, until the flag of awl_data has risen, so they are never less
+  // strict than the flags.
+  assign leave_last = leave_valid && r_burst_r[leave_id];
 
   always_comb begin
     r_burst_nxt = r_burst_r;
     r_err_nxt   = r_err_r;
-    if (r_take) begin
-      r_burst_nxt[i_axi_rid] = !r_burst_r[i_axi_rid];
-      if (!r_burst_r[i_axi_rid]) begin
-        r_err_nxt[i_axi_rid] = r_bad;
+    if (leave_valid) begin
+      r_burst_nxt[leave_id] = !r_burst_r[leave_id];
+      if (!r_burst_r[leave_id]) begin
+        r_err_nxt[leave_id] = leave_bad;
       end
     end
   end
 
   always_comb begin
     for (int id = 0; id < AXI_IDS; id++) begin
-      r_first_take[id] = r_take && !r_burst_r[id] && (i_axi_rid == AXI_ID_W'(id));
+      r_first_take[id] = leave_valid && !r_burst_r[id] && (leave_id == AXI_ID_W'(id));
       r_ok_nxt[id] = r_burst_nxt[id] ||
           !(i_fill_buf_busy[id] || r_first_take[id] || r_first_take_r[id]);
     end
@@ -279,19 +370,19 @@ module awl_axi
       r_err_r           <= r_err_nxt;
       r_ok_r            <= r_ok_nxt;
       r_first_take_r    <= r_first_take;
-      r_valid_r         <= r_take;
-      fill_done_valid_r <= r_take_last;
+      r_valid_r         <= leave_valid;
+      fill_done_valid_r <= leave_last;
     end
   end
 
   // R BEAT AND FILL DONE
   always_ff @(posedge i_clk) begin
-    if (r_take) begin
-      r_id_r          <= i_axi_rid;
-      r_beat_r        <= r_burst_r[i_axi_rid];
-      r_data_r        <= i_axi_rdata;
-      fill_done_trk_r <= {ar_fifo_hi[i_axi_rid], i_axi_rid};
-      fill_done_err_r <= r_err_r[i_axi_rid] || r_bad;
+    if (leave_valid) begin
+      r_id_r          <= leave_id;
+      r_beat_r        <= r_burst_r[leave_id];
+      r_data_r        <= leave_data;
+      fill_done_trk_r <= {ar_fifo_hi[leave_id], leave_id};
+      fill_done_err_r <= r_err_r[leave_id] || leave_bad;
     end
   end
 
@@ -551,30 +642,90 @@ module awl_axi
   assert property (p_b_expected)
   else $error("awl_axi: B for an ID with no write outstanding");
 
+  // RLAST of the held beats
+  logic [STAGE_DEPTH-1:0] stage_last_r;
+  logic                   leave_rlast;
+  logic [STAGE_DEPTH-1:0] stage_second;  // second beat at the head of its ID
+
+  always_ff @(posedge i_clk) begin
+    if (stage_push) begin
+      stage_last_r[stage_slot] <= i_axi_rlast;
+    end
+  end
+
+  always_comb begin
+    leave_rlast = i_axi_rlast;
+    if (stage_go[0]) begin
+      leave_rlast = stage_last_r[0];
+    end else if (stage_go[1]) begin
+      leave_rlast = stage_last_r[1];
+    end
+    for (int slot = 0; slot < STAGE_DEPTH; slot++) begin
+      stage_second[slot] = stage_valid_r[slot] && r_burst_r[stage_id_r[slot]] &&
+          !(stage_valid_r[1-slot] && (stage_old_r == 1'(1 - slot)) &&
+            (stage_id_r[1-slot] == stage_id_r[slot]));
+    end
+  end
+
   property p_r_expected;
-    @(posedge i_clk) disable iff (!i_rst_n) r_take |-> !ar_fifo_empty[i_axi_rid];
+    @(posedge i_clk) disable iff (!i_rst_n) leave_valid |-> !ar_fifo_empty[leave_id];
   endproperty
   assert property (p_r_expected)
   else $error("awl_axi: R for an ID with no read outstanding");
 
   property p_rlast_second_beat;
-    @(posedge i_clk) disable iff (!i_rst_n) r_take |-> (i_axi_rlast == r_burst_r[i_axi_rid]);
+    @(posedge i_clk) disable iff (!i_rst_n) leave_valid |-> (leave_rlast == r_burst_r[leave_id]);
   endproperty
   assert property (p_rlast_second_beat)
   else $error("awl_axi: RLAST not on the second beat");
 
   property p_rready_strict;
     @(posedge i_clk) disable iff (!i_rst_n)
-    o_axi_rready |-> (r_burst_r[i_axi_rid] || !i_fill_buf_busy[i_axi_rid]);
+    (leave_valid && !r_burst_r[leave_id]) |-> !i_fill_buf_busy[leave_id];
   endproperty
   assert property (p_rready_strict)
-  else $error("awl_axi: RREADY high for a first beat into a busy fill buffer");
+  else $error("awl_axi: first R beat left into a busy fill buffer");
 
   property p_second_beat_taken;
-    @(posedge i_clk) disable iff (!i_rst_n) (run_r && r_burst_r[i_axi_rid]) |-> o_axi_rready;
+    @(posedge i_clk) disable iff (!i_rst_n) (stage_second != '0) |-> (stage_go != '0);
   endproperty
   assert property (p_second_beat_taken)
-  else $error("awl_axi: second R beat refused");
+  else $error("awl_axi: second R beat held in the stage");
+
+  property p_second_beat_passes;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (r_accept && (stage_valid_r == '0) && r_burst_r[i_axi_rid]) |-> r_pass;
+  endproperty
+  assert property (p_second_beat_passes)
+  else $error("awl_axi: second R beat kept from an empty stage");
+
+  property p_stage_room;
+    @(posedge i_clk) disable iff (!i_rst_n) stage_push |-> !stage_valid_r[stage_slot];
+  endproperty
+  assert property (p_stage_room)
+  else $error("awl_axi: R stage overflow");
+
+  property p_rready_stage;
+    @(posedge i_clk) disable iff (!i_rst_n) run_r |-> (o_axi_rready == (stage_valid_r != '1));
+  endproperty
+  assert property (p_rready_stage)
+  else $error("awl_axi: RREADY out of step with the R stage");
+
+  for (genvar slot = 0; slot < STAGE_DEPTH; slot++) begin : g_stage_hold
+    property p_stage_hold;
+      @(posedge i_clk) disable iff (!i_rst_n)
+      (stage_valid_r[slot] && !stage_go[slot]) |=>
+          (stage_valid_r[slot] && $stable(
+          stage_id_r[slot]
+      ) && $stable(
+          stage_data_r[slot]
+      ) && $stable(
+          stage_bad_r[slot]
+      ));
+    endproperty
+    assert property (p_stage_hold)
+    else $error("awl_axi: held R beat changed before it left");
+  end
 
   // ARs on the port per ID
   // The tracker FIFO is pushed when the request enters the skid buffer, so it cannot show that
@@ -589,13 +740,13 @@ module awl_axi
       for (int id = 0; id < AXI_IDS; id++) begin
         ar_out_r[id] <= ar_out_r[id]
             + AR_OUT_W'(o_axi_arvalid && i_axi_arready && (o_axi_arid == AXI_ID_W'(id)))
-            - AR_OUT_W'(r_take_last && (i_axi_rid == AXI_ID_W'(id)));
+            - AR_OUT_W'(leave_last && (leave_id == AXI_ID_W'(id)));
       end
     end
   end
 
   property p_r_after_ar;
-    @(posedge i_clk) disable iff (!i_rst_n) r_take |-> (ar_out_r[i_axi_rid] != '0);
+    @(posedge i_clk) disable iff (!i_rst_n) r_accept |-> (ar_out_r[i_axi_rid] != '0);
   endproperty
   assert property (p_r_after_ar)
   else $error("awl_axi: R beat of ID %0d before its AR left on the port", i_axi_rid);
