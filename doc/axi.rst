@@ -16,9 +16,9 @@ of the request. One AR can be accepted and issued every cycle.
 
 Tracker ``t`` reads with ``ARID = t mod 16``. Because several trackers share an ID, we keep a FIFO
 of tracker numbers per ID, pushed when the tracker's AR is accepted from ``awl_mshr`` and popped
-by the second beat of a burst of that ID. AXI4 returns bursts of one ID in issue order, so the
-head of the FIFO always names the tracker of the arriving burst. The FIFO holds only the tracker
-bits above the ID.
+when the second beat of a burst of that ID leaves the R stage. AXI4 returns bursts of one ID in
+issue order, and beats of one ID leave the stage in order, so the head of the FIFO always names
+the tracker of the burst that is leaving. The FIFO holds only the tracker bits above the ID.
 
 .. list-table::
    :header-rows: 1
@@ -34,36 +34,49 @@ bits above the ID.
 
 With one tracker per FIFO slot the FIFO can never fill, and the full check is kept only as a guard.
 
-R beats of different IDs may interleave. We keep one bit per ID that says a first beat has been
-taken and the second is pending. ``RREADY`` follows these rules:
+R input stage
+-------------
 
-- a first beat of ID ``i`` is taken only while ``i_fill_buf_busy[i]`` is low;
-- a second beat is always taken, because the first beats of other IDs may be queued behind it.
+R beats of different IDs may interleave. Every beat enters a two-beat input stage, and ``RREADY``
+is a flop that is high when the stage held fewer than two beats at the end of the cycle before.
+No AXI output depends on an AXI input within a cycle.
 
-This is the fix for finding DR-5 of the design review. ``RREADY`` is a function of ``RID`` in the
-same cycle, which AXI4 allows, but only through a 16-to-1 select of a registered accept bit per
-ID. The rule computed from ``RID`` directly failed setup in ``make synth`` by 9 ps between the
-input and output delays of the port (finding T1). The bit of ID ``i`` is set for the next cycle
-when a burst of ``i`` is half taken, or when ``i_fill_buf_busy[i]`` is low and no first beat of
-``i`` was taken in this cycle or the one before. Those two cycles cover the delay before ``awl_data`` raises the busy
-flag, so the registered bit is never less strict than the rule. A first beat can wait one cycle
-longer after its buffer frees.
+In each cycle at most one beat leaves into the R output register, the oldest that can go:
+
+- a second beat can always go
+- a first beat of ID ``i`` goes only while the accept bit of ``i`` is set
+- a beat never passes an older beat of its own ID, but it can pass a waiting beat of another ID
+
+The arriving beat passes straight through when no held beat can go, so with nothing waiting it
+reaches ``awl_data`` one cycle after its handshake, and streaming misses keep ``RREADY`` high.
+These rules are the fix for finding DR-5 of the design review.
+
+We keep one bit per ID that says a first beat has left and the second is pending, and a
+registered accept bit per ID. The accept bit of ``i`` is set for the next cycle when a burst of
+``i`` is half out, or when ``i_fill_buf_busy[i]`` is low and no first beat of ``i`` left in this
+cycle or the one before. Those two cycles cover the delay before ``awl_data`` raises the busy
+flag, so the accept bit is never less strict than the flag. A first beat can wait one cycle
+longer after its buffer frees. The stage reads the accept bits by the ID of a held beat, and by
+``RID`` only for the pass-through, which ends in registers.
+
+A full stage always drains. Two held first beats wait only for their fill buffers, and a fill
+buffer is freed by its fill command, which never waits for an R beat.
 
 An ``RRESP`` error on the first beat is remembered per ID and combined with the second beat's.
-Both beats and the fill report are registered once before they leave the unit:
+Both beats and the fill report are registered once as they leave the stage:
 
 .. list-table::
    :header-rows: 1
 
    * - Output
-     - Cycle after the beat is accepted
+     - Cycle after the beat leaves the stage
    * - ``o_r_valid``, ``o_r_id``, ``o_r_beat``, ``o_r_data``
      - every beat, no backpressure
    * - ``o_fill_done_valid``, ``o_fill_done_trk``, ``o_fill_done_err``
      - second beat, in the same cycle as its ``o_r_valid``
 
 Note that the register stage makes the fill buffer see a first beat one cycle late. The next first
-beat of the same ID is at least two cycles later, so ``i_fill_buf_busy`` must be high from the
+beat of the same ID leaves at least two cycles later, so ``i_fill_buf_busy`` must be high from the
 cycle after ``awl_data`` has received a first beat until the buffer is free.
 
 Write channel
@@ -92,9 +105,11 @@ Reset
 =====
 
 In reset and in the first cycle after it, ``ARVALID``, ``AWVALID``, ``WVALID``, ``RREADY`` and
-``BREADY`` are low, and so are the valid outputs to ``awl_mshr`` and ``awl_data``. The unit does not see
-the tag initialization walk. It accepts no request from ``awl_mshr`` before then only because none
-is made.
+``BREADY`` are low, and so are the valid outputs to ``awl_mshr`` and ``awl_data``. Reset empties
+the R stage and clears ``RREADY``, which rises in the second cycle. The unit does not gate its
+outputs with ``i_rst_n``, because ``awl_top`` gates every handshake output of the slice. The unit
+does not see the tag initialization walk. It accepts no request from ``awl_mshr`` before then only
+because none is made.
 
 Assertions
 ==========
@@ -110,12 +125,19 @@ Assertions
    * - ``p_ar_stable``, ``p_aw_stable``, ``p_w_stable``
      - payload held while valid and not ready
    * - ``p_wlast_second_beat``, ``p_rlast_second_beat``
-     - ``WLAST`` and ``RLAST`` on the second beat only
-   * - ``p_r_expected``
-     - no R beat for an ID with an empty tracker FIFO
-   * - ``p_rready_strict``, ``p_second_beat_taken``
-     - ``RREADY`` never takes a first beat into a busy fill buffer, and a second beat is always
-       taken
+     - ``WLAST`` and ``RLAST`` on the second beat only, ``RLAST`` checked as the beat leaves
+   * - ``p_r_expected``, ``p_r_after_ar``
+     - no beat leaves the stage for an ID with an empty tracker FIFO, and none arrives before
+       its AR has left
+   * - ``p_rready_strict``
+     - no first beat leaves into a busy fill buffer
+   * - ``p_second_beat_taken``, ``p_second_beat_passes``
+     - a held second beat at the head of its ID leaves in the same cycle, and an arriving second
+       beat passes an empty stage
+   * - ``p_stage_room``, ``p_rready_stage``
+     - the stage never overflows, and ``RREADY`` is low only when both slots were full
+   * - ``p_stage_hold``
+     - a held beat keeps its ID, data and response until it leaves
    * - ``p_aw_once``, ``p_b_expected``
      - one write burst per entry until its B, and no B without one
    * - ``p_aw_entry_legal``
@@ -126,13 +148,14 @@ Assertions
 What was run
 ============
 
-The unit was linted alone with Verilator ``-Wall`` and slang at the default parameters and with
-``TRACKERS`` set to 4 and to 40, and read by Yosys at the default parameters with no latch and no
-failed ``check``. A throwaway testbench drove 20,000 cycles of random AR and AW traffic against a
-memory that interleaved R beats across IDs, delayed B, and toggled ``WREADY``, ``AWREADY`` and
-``ARREADY``, with every assertion enabled. All fills, write beats and B responses matched. With
-``WREADY`` and ``AWREADY`` held high, W issued one beat in every cycle that the order FIFO held an
-entry. That testbench is not in the repository, so these runs cannot be repeated from it.
+Before the R input stage was added, the unit was linted alone with Verilator ``-Wall`` and slang
+at the default parameters and with ``TRACKERS`` set to 4 and to 40, and read by Yosys at the
+default parameters with no latch and no failed ``check``. A throwaway testbench drove 20,000 cycles
+of random AR and AW traffic against a memory that interleaved R beats across IDs, delayed B, and
+toggled ``WREADY``, ``AWREADY`` and ``ARREADY``, with every assertion enabled. All fills, write
+beats and B responses matched. With ``WREADY`` and ``AWREADY`` held high, W issued one beat in
+every cycle that the order FIFO held an entry. That testbench is not in the repository, so these
+runs cannot be repeated from it.
 
 The unit has no testbench of its own. These tests of ``dv/tests/list.txt`` drive it through the
 slice, with its assertions on:
@@ -158,3 +181,39 @@ slice, with its assertions on:
      - back-to-back AR and R at a fixed read latency of 100 cycles
    * - ``reset_mid_traffic``
      - resets in the middle of random traffic with reads at 10 to 30 cycles of latency
+
+With the R input stage in place, we linted the slice with Verilator ``-Wall`` at the full, layout
+and formal sizes and with slang at full size, checked the Verible format, ran ``make elab``, and
+ran these tests with ``COVERAGE=0``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+   * - ``smoke_paths`` (full, small), ``axi_errors``, ``corner_read_wb_buffer``
+     - pass
+   * - ``random_traffic`` (seeds 1 to 4 small, seed 1 ``one_credit``), ``reset_mid_traffic``
+     - pass
+   * - ``perf_read_hits``
+     - pass
+   * - ``perf_stream_miss``
+     - pass, 0.444 lines per cycle on AXI R
+   * - ``corner_fill_interleave``
+     - fails on the checker rule that a second R beat is never refused, which the interface
+       specification no longer makes. With that one check removed from a scratch copy of the
+       testbench, the test passed.
+   * - ``random_traffic_full`` (seeds 5 and 6), with the same check removed
+     - seed 5 passes. Seed 6 fails its own check that every tracker was seen busy, with at most
+       62 reads in flight.
+
+The testbench counts a read as in flight from AR to the handshake of its last R beat. In seed 6
+the slice reached at most 62 reads in flight and returned no request for full trackers, while the
+RTL before the stage reached 64, with 143 such returns, on the same seed. The stage takes beats
+that used to wait on the port for a busy fill buffer, which changes the timing of the random
+traffic, and we have not shown which effect keeps this seed from filling the trackers.
+
+``make formal`` with the tasks ``progress``, ``progress_meet``, ``progress_meet_merge`` and
+``progress_reach`` gave the results of the formal note unchanged. Both bounded proofs found no
+counterexample at their depths with the same bounds, and the two reach tasks failed as expected
+in frames 26 and 28.
