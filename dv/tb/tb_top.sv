@@ -203,6 +203,28 @@ module tb_top;
   logic hint_ready_bfm;
   logic hint_take;
 
+  // AXI INPUT OVERRIDE
+  // The axi_comb_paths test flips bits of the AXI inputs of the slice between clock edges and
+  // clears them before the next edge. The memory model and the checkers keep the memory's own
+  // values. The flip vector follows the order of the port list, AWREADY in its top bit.
+  localparam int AXI_IN_W = 2 * AXI_ID_W + BEAT_W + 10;
+  logic [AXI_IN_W-1:0] axi_in_flip = '0;
+  logic dut_axi_awready;
+  logic dut_axi_wready;
+  logic [AXI_ID_W-1:0] dut_axi_bid;
+  logic [1:0] dut_axi_bresp;
+  logic dut_axi_bvalid;
+  logic dut_axi_arready;
+  logic [AXI_ID_W-1:0] dut_axi_rid;
+  logic [BEAT_W-1:0] dut_axi_rdata;
+  logic [1:0] dut_axi_rresp;
+  logic dut_axi_rlast;
+  logic dut_axi_rvalid;
+  assign {dut_axi_awready, dut_axi_wready, dut_axi_bid, dut_axi_bresp, dut_axi_bvalid,
+          dut_axi_arready, dut_axi_rid, dut_axi_rdata, dut_axi_rresp, dut_axi_rlast,
+          dut_axi_rvalid} = {axi_awready, axi_wready, axi_bid, axi_bresp, axi_bvalid, axi_arready,
+                             axi_rid, axi_rdata, axi_rresp, axi_rlast, axi_rvalid} ^ axi_in_flip;
+
   // CLOCK AND CYCLE COUNT
 
   // The count moves on the falling edge, so every process woken by a rising edge reads the same
@@ -294,15 +316,15 @@ module tb_top;
       .o_axi_awprot(axi_awprot),
       .o_axi_awqos(axi_awqos),
       .o_axi_awvalid(axi_awvalid),
-      .i_axi_awready(axi_awready),
+      .i_axi_awready(dut_axi_awready),
       .o_axi_wdata(axi_wdata),
       .o_axi_wstrb(axi_wstrb),
       .o_axi_wlast(axi_wlast),
       .o_axi_wvalid(axi_wvalid),
-      .i_axi_wready(axi_wready),
-      .i_axi_bid(axi_bid),
-      .i_axi_bresp(axi_bresp),
-      .i_axi_bvalid(axi_bvalid),
+      .i_axi_wready(dut_axi_wready),
+      .i_axi_bid(dut_axi_bid),
+      .i_axi_bresp(dut_axi_bresp),
+      .i_axi_bvalid(dut_axi_bvalid),
       .o_axi_bready(axi_bready),
       .o_axi_arid(axi_arid),
       .o_axi_araddr(axi_araddr),
@@ -314,12 +336,12 @@ module tb_top;
       .o_axi_arprot(axi_arprot),
       .o_axi_arqos(axi_arqos),
       .o_axi_arvalid(axi_arvalid),
-      .i_axi_arready(axi_arready),
-      .i_axi_rid(axi_rid),
-      .i_axi_rdata(axi_rdata),
-      .i_axi_rresp(axi_rresp),
-      .i_axi_rlast(axi_rlast),
-      .i_axi_rvalid(axi_rvalid),
+      .i_axi_arready(dut_axi_arready),
+      .i_axi_rid(dut_axi_rid),
+      .i_axi_rdata(dut_axi_rdata),
+      .i_axi_rresp(dut_axi_rresp),
+      .i_axi_rlast(dut_axi_rlast),
+      .i_axi_rvalid(dut_axi_rvalid),
       .o_axi_rready(axi_rready),
       .i_apb_psel(apb_psel),
       .i_apb_penable(apb_penable),
@@ -1750,6 +1772,7 @@ module tb_top;
   `include "one_credit_slots.svh"
   `include "part_mask_high_ways.svh"
   `include "axi_bready_after_reset.svh"
+  `include "axi_comb_paths.svh"
   /* verilator lint_on UNUSEDSIGNAL */
 
   initial begin
@@ -1766,7 +1789,7 @@ module tb_top;
     reset_dut(8);
     wait_ready();
     test_go = 1'b1;
-    if (!(test_name inside {"smoke_paths", "reset_mid_traffic", "reset_first_cycle", "random_traffic", "corner_set_all_held", "corner_wb_read_race", "corner_read_wb_buffer", "corner_stash_evict", "corner_mask_shrink", "corner_same_set_pairs", "corner_credit_cycling", "corner_last_resource", "corner_fill_interleave", "corner_ecc_poison", "review_part_full_wb_full", "review_poll_wb_line", "review_maint_clean_done", "credits_classes", "stash_modes", "axi_errors", "perf_read_hits", "perf_stream_miss", "perf_isolation", "registers", "cex_class_order", "cex_late_forward", "cex_reserve", "cex_line_order", "cex_set_order", "cex_wake_from_issue", "cex_reserve_counts_p4", "cex_window", "cex_window_depth", "p1_line_sleeper", "p2_set_sleeper", "stash_mode_accept", "credit_return", "arb_weights", "cex_single_reservation", "maint_bound", "part_mode_changes", "stash_quota_hints", "ingress_starvation", "maint_bound_urgent", "random_traffic_full", "victim_quota", "maint_range_edges", "stash_hit_hints", "maint_held_way", "part_commit_atomic", "hint_queue_edge", "in_priority", "victim_tiers_traffic", "trk_commit_load", "data_slot_enables", "data_fill_order", "part_no_allocation", "quota_set_limit", "one_credit_slots", "part_mask_high_ways", "axi_bready_after_reset"}))
+    if (!(test_name inside {"smoke_paths", "reset_mid_traffic", "reset_first_cycle", "random_traffic", "corner_set_all_held", "corner_wb_read_race", "corner_read_wb_buffer", "corner_stash_evict", "corner_mask_shrink", "corner_same_set_pairs", "corner_credit_cycling", "corner_last_resource", "corner_fill_interleave", "corner_ecc_poison", "review_part_full_wb_full", "review_poll_wb_line", "review_maint_clean_done", "credits_classes", "stash_modes", "axi_errors", "perf_read_hits", "perf_stream_miss", "perf_isolation", "registers", "cex_class_order", "cex_late_forward", "cex_reserve", "cex_line_order", "cex_set_order", "cex_wake_from_issue", "cex_reserve_counts_p4", "cex_window", "cex_window_depth", "p1_line_sleeper", "p2_set_sleeper", "stash_mode_accept", "credit_return", "arb_weights", "cex_single_reservation", "maint_bound", "part_mode_changes", "stash_quota_hints", "ingress_starvation", "maint_bound_urgent", "random_traffic_full", "victim_quota", "maint_range_edges", "stash_hit_hints", "maint_held_way", "part_commit_atomic", "hint_queue_edge", "in_priority", "victim_tiers_traffic", "trk_commit_load", "data_slot_enables", "data_fill_order", "part_no_allocation", "quota_set_limit", "one_credit_slots", "part_mask_high_ways", "axi_bready_after_reset", "axi_comb_paths"}))
       end_test($sformatf("unknown test %s", test_name));
   end
 
@@ -2249,6 +2272,14 @@ module tb_top;
     wait (test_go);
     if (test_name == "axi_bready_after_reset") begin
       test_axi_bready_after_reset();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "axi_comb_paths") begin
+      test_axi_comb_paths();
       end_test();
     end
   end
