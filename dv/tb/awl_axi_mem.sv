@@ -105,10 +105,13 @@ module awl_axi_mem
   bit hold_r = 1'b0;
   bit hold_r_lines[logic [LINE_W-1:0]];  // R held for these lines alone
   bit hold_b = 1'b0;
+  bit r_scripted = 1'b0;  // R beats only in the order of r_script
+  logic [LINE_W-1:0] r_script[$];  // one entry per beat, the line of its burst
 
   // IMAGE AND ERROR LINES
   logic [LINE_BITS-1:0] image[logic [LINE_W-1:0]];
   bit rd_err_lines[logic [LINE_W-1:0]];
+  bit rd_err_first_lines[logic [LINE_W-1:0]];  // RRESP error on the first beat alone
   bit wr_err_lines[logic [LINE_W-1:0]];
 
   // IN FLIGHT
@@ -233,6 +236,7 @@ module awl_axi_mem
     int cand[$];
     int first[$];
     bit seen[1<<AXI_ID_W];
+    if (r_scripted) return pick_scripted();
     if (!interleave) begin
       foreach (rq[i]) if (rq[i].beat == 1) return i;
     end
@@ -249,6 +253,21 @@ module awl_axi_mem
     end
     if (reorder) return cand[$urandom_range(cand.size()-1)];
     return cand[0];
+  endfunction
+
+  // The head of the script is sent once its burst is the oldest of its ID and its latency is over.
+  function automatic int pick_scripted();
+    bit seen[1<<AXI_ID_W];
+    if (r_script.size() == 0) return -1;
+    foreach (rq[i]) begin
+      if (!seen[rq[i].id] && rq[i].line == r_script[0]) begin
+        if (rq[i].ready_at > cycle) return -1;
+        void'(r_script.pop_front());
+        return i;
+      end
+      seen[rq[i].id] = 1'b1;
+    end
+    return -1;
   endfunction
 
   function automatic int pick_b();
@@ -356,6 +375,7 @@ module awl_axi_mem
     wbeat_t w;
     log_t   entry;
     int     i;
+    bit     beat_err;
     cycle++;
 
     if (!i_rst_n) begin
@@ -423,7 +443,8 @@ module awl_axi_mem
         r_uid = rq[i].uid;
         o_axi_rid   <= rq[i].id;
         o_axi_rdata <= rq[i].data[rq[i].beat*BEAT_W+:BEAT_W];
-        o_axi_rresp <= rq[i].err ? RESP_SLVERR : AXI_RESP_OKAY;
+        beat_err = rq[i].err || (rq[i].beat == 0 && rd_err_first_lines.exists(rq[i].line));
+        o_axi_rresp <= beat_err ? RESP_SLVERR : AXI_RESP_OKAY;
         o_axi_rlast <= rq[i].beat == 1;
       end
     end
