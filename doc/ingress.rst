@@ -496,7 +496,10 @@ Streaming misses
 ----------------
 
 We measured where ``perf_stream_miss`` loses its cycles with a probe bound into the testbench
-from a scratch file that is not in the repository. It counted, in every cycle of the test's
+from a scratch file that is not in the repository. The probe ran before R beats went through the
+input stage of ``awl_axi`` (memory port notes, section "Read channel"), when ``RREADY`` itself
+refused a first beat whose fill buffer was busy. With the stage, the test still gives 0.444 lines
+per cycle, and the probe has not been run again. It counted, in every cycle of the test's
 window of 20,000 cycles, the free trackers, the holders of the tracker pool and their states, the
 close events, the AR and R handshakes and the fill buffers, and it followed every tracker from
 allocation to close. We ran it at full size with seed 1 on the present RTL and on the RTL before
