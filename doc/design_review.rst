@@ -176,9 +176,11 @@ where the table says otherwise.
      - ``RREADY`` computed from ``RID`` in the same cycle fails setup by 9 ps between the input and
        output delays of the memory port.
      - timing
-     - ``RREADY`` selects a registered accept bit per read ID that is never less strict than the
-       accept rule.
-     - test ``corner_fill_interleave``, assertions in ``awl_axi``, ``make synth``
+     - First a registered accept bit per read ID, selected by ``RID``. That kept a combinational
+       path from an AXI input to an AXI output, which AXI4 does not allow, so ``RREADY`` now comes
+       from the flops of a two-beat R input stage (section "Registered RREADY and reset gates").
+     - tests ``axi_comb_paths``, ``corner_fill_interleave``, ``corner_r_stage``, assertions in
+       ``awl_axi``, ``make synth``
 
 Line buffers in RAM
 ===================
@@ -308,3 +310,73 @@ We also checked these points and found no fault:
   used, so the address is one bit wide. The formal build runs with ``ST_CREDITS = 1``.
 - The fill RAMs keep 16 rows at any ``TRACKERS``, and the two copies double the fill data state in
   a formal build that contains ``awl_data``.
+
+Registered RREADY and reset gates
+=================================
+
+Two later changes at the ports were reviewed in the same way, from the requirements and the slice
+interface (sections "Memory port", "Reset", "Flow control", "Transactions" and "Internal
+interfaces"), without the RTL. R beats now enter a two-beat input stage so that ``RREADY`` comes
+from flops, and every ready, valid and credit output is gated with ``i_rst_n`` at the top level so
+that it is low from the first cycle of a reset. The specification was changed for RR1, RR2, RR4 and
+RR5 before the RTL was merged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RR1
+     - Buffer ``i`` holds burst ``k`` while its readers wait on a stalled response channel. Both
+       beats of burst ``k+1`` of ID ``i`` are taken into the stage. If the fill were reported
+       when the port takes the second beat, the tracker of ``k+1`` would send its fill command and
+       be answered from the buffer that still holds ``k``. Likewise a per-ID error bit set when
+       the port takes a first beat would be set and cleared in one cycle by two bursts of one ID.
+     - data corruption
+     - The first or second beat bit, ``RRESP``, the tracker FIFO pop and the fill report follow a
+       beat when it leaves the stage, and the stage keeps ``RRESP`` per slot.
+     - test ``corner_r_stage``, assertions ``p_r_expected``, ``p_rlast_second_beat`` and
+       ``p_rready_strict`` in ``awl_axi``
+   * - RR2
+     - A write's second data beat is offered in the first cycle of a reset. ``o_cwd_ready`` is
+       now low there, and a requester that keeps offering the beat after the reset would have it
+       taken as beat 0 of its next write. A response whose beat 0 was taken loses beat 1 the same
+       way.
+     - specification gap
+     - The requesters and the hint receiver are reset with the slice and drop what they had
+       partly sent or received (slice interface, section "Reset").
+     - the reset tests of the top-level test plan
+   * - RR3
+     - The gates add a path from ``i_rst_n`` to the AXI outputs with 243 ps between the reset's
+       1,040 ps and the port's 800 ps. The gates sit at the top level, which no layout contains,
+       and ``make synth`` times the reset with an ideal drive.
+     - timing, not checked after placement
+     - None yet. The path is timed by ``make synth`` only (README, known issues).
+     - ``make synth``
+   * - RR4
+     - The memory port section said that no AXI output depends on an AXI input while the reset
+       now gates the valids, and that a second beat can always leave while its own first beat may
+       still wait.
+     - unclear specification
+     - ``i_rst_n`` is named as the exception, and a second beat leaves once its first has left.
+     - none needed
+   * - RR5
+     - An APB read set up just before a reset now waits through it, and the register map did not
+       say which value it returns.
+     - unclear specification
+     - It completes as an access set up in the first cycle after the reset and returns the value
+       after the reset (register map, first section).
+     - the reset tests of the top-level test plan
+
+We also worked these cases and found no fault: sixteen IDs interleaved with every first beat ahead
+of the second beats, a first beat waiting with another ID's second beat behind it, both slots
+holding first beats of busy IDs, back-to-back bursts of one ID, an ``RRESP`` error on a first beat,
+a fill buffer held by a stalled response channel, a reset in mid-burst with beats in the stage,
+and ARVALID or WVALID high with the memory stalled when the reset comes. A full stage always
+drains, because a fill buffer is freed by its fill command, which follows both beats of its own
+burst and never waits for another R beat. With nothing waiting, a beat passes through the stage
+with the latency it had before, so one beat per cycle still reaches the fill buffers.
