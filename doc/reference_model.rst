@@ -186,13 +186,16 @@ awl slice interface specification, unless the register map is named.
        the first credit on, and every credit is back at quiescent points
      - Credits
    * - reset
-     - in reset and during the tag walk every ready and valid output and ``o_axi_bready`` and
-       ``o_axi_rready`` are low, no credit is returned, and nothing starts before ``SETS / 4``
-       cycles after reset
+     - in every cycle with ``i_rst_n`` low, the first one included, every ready, valid and credit
+       output and ``o_apb_pready`` are low. ``o_axi_bready`` and ``o_axi_rready`` are also low in
+       the first cycle after reset. During the tag walk every request ready and valid output is
+       low, no credit is returned, and nothing starts before ``SETS / 4`` cycles after reset
      - Reset
    * - axi
      - fixed burst fields, VALID and payload held until READY on AW, W and AR, the two W beats
-       contiguous, WLAST and RLAST on beat 1, the second R beat always accepted, BREADY high
+       contiguous, WLAST and RLAST on beat 1, BREADY high from the second cycle after reset.
+       RREADY is high in the second cycle after reset and falls only in the cycle after an R beat
+       was taken
      - AXI4 master, Memory port
    * - partition table
      - ``PART_LIVE_*`` reads against the model's live table

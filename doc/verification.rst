@@ -53,7 +53,10 @@ channels, as the specification requires of the AXI interface, and keeps the imag
 
 The testbench itself checks, in every test:
 
-- no ready, valid or credit from the first reset edge until the first credit is returned;
+- no ready, valid or credit output, and no ``PREADY``, in any cycle with ``i_rst_n`` low, the first
+  one included;
+- ``o_axi_bready`` and ``o_axi_rready`` low in the first cycle after reset, and no valid from then
+  until the first credit is returned;
 - credit counters never above ``RD_CREDITS``, ``WB_CREDITS`` or ``ST_CREDITS``;
 - response beats contiguous, beat 0 first, one status per response, and every response or
   completion matching an outstanding request;
@@ -329,7 +332,12 @@ Tests
      - small, 2 seeds, full
      - three resets under random traffic with backpressure, the last in a maintenance walk. After
        each, an APB read of ``ID`` in the first cycle, a read accepted in the cycle after the first
-       RD credit and ``MAINT_STATUS`` clear. Then traffic resumes and the quiescent check passes
+       RD credit and ``MAINT_STATUS`` clear. Then traffic resumes and the quiescent check passes.
+       A fourth reset comes while the memory holds ARREADY and WREADY low, with the AR of a read
+       miss and the W of a partial stash write-around waiting. ARVALID, AWVALID, WVALID, BREADY and
+       RREADY must be low in the first cycle of that reset and the memory model must be idle after
+       it. A miss and a hit of the read's line then complete with the memory's data and one AR, the
+       write-around line keeps its old memory contents, and the memory check closes the test
    * - ``random_traffic``, ``random_traffic_full``
      - small, 4 seeds, and full, 2 seeds
      - one test under two names, so that the full-size seeds can carry a known issue of their
@@ -420,6 +428,10 @@ Tests
      - RRESP error with three merged readers (ERR, zero data, count, log, interrupt, the line read
        from memory again afterwards), BRESP error on an invalidate (``WR_ERR``, count, log, the
        memory keeps its old data)
+   * - ``axi_bready_after_reset``
+     - small
+     - two resets of 3 and 4 cycles. ``o_axi_bready`` must be low in the first cycle after each and
+       high in each of the 15 cycles after that
    * - ``registers``
      - small
      - reset value of every register and partition entry, read-write fields with all-ones,
@@ -1460,16 +1472,27 @@ These are the runs that this note records, oldest first:
   every miss without allocation judged by the model in every mode, ``quota_set_limit``,
   ``part_no_allocation``, the fifth phase of ``victim_tiers_traffic`` and the last part of
   ``in_priority``).
-- The last CI run, on the RTL and tests of this release (clean clone, empty HOME, ``JOBS=8``),
+- The last CI run (clean clone, empty HOME, ``JOBS=8``), on the RTL and tests before the port
+  outputs were gated with the reset and the reset checks covered the first cycle of reset,
   passed: 230 passed and ``axi_bready_after_reset`` failed as a listed known issue, every mutant
   row kept the status of the table, the proofs passed, and coverage was 98.9% of lines (2,196 of
   2,221) and of branches (724 of 732). It was the first CI run of the ``one_credit``
   configuration, ``one_credit_slots``, ``part_mask_high_ways``, the credit tests sized from the
   configured credits, the fill close time check of the data unit testbench and the assertions
   added to the AXI, maintenance, stash, data, tracker and primitive units.
+- With the reset gating of the port outputs, the checks of every cycle in reset and the RREADY and
+  BREADY rules of the interface specification (section "Memory port"), only the tests that exercise
+  them were run, without coverage: ``smoke_paths`` and ``reset_first_cycle`` (full and small),
+  ``reset_mid_traffic`` (seeds 1 and 2 small, seed 1 full), ``corner_fill_interleave`` (full),
+  ``random_traffic`` seed 1 (small) and ``axi_bready_after_reset`` (small) passed, and
+  ``random_traffic_full`` seeds 5 and 6 (full) failed on the RREADY rule. No other test has run
+  with these checks.
 
-``dv/tests/known_issues.txt`` lists one run, ``axi_bready_after_reset`` (seed 1, small), which
-fails because ``o_axi_bready`` is low in the first cycle after each reset (README, known issues).
+``dv/tests/known_issues.txt`` lists two runs, ``random_traffic_full`` seeds 5 and 6 (full), which
+fail the checker's RREADY rule. The RTL still selects ``o_axi_rready`` by the RID of the presented
+beat within the cycle and has no two-beat R input stage (interface specification, section "Memory
+port"), so RREADY can fall in a cycle after no beat was taken. Every error reported in both runs
+comes from that check.
 
 In a copy of ``quota_set_limit`` that put A in way-mask mode instead of quota mode, each of its
 three cases failed on its own checks: lines of B written back, A's repeated reads served from the

@@ -328,6 +328,8 @@ module awl_checker
   bit reset_seen;
   int reset_cycles;
   longint since_reset;
+  bit rready_last;
+  bit r_taken_last;
   bit init_done;
   bit credit_seen;
   longint last_commit;
@@ -345,6 +347,8 @@ module awl_checker
     reset_cycles = 0;
     since_reset = 0;
     init_done = 1'b0;
+    rready_last = 1'b0;
+    r_taken_last = 1'b0;
     credit_seen = 1'b0;
     last_commit = 0;
     maint_done_count = 0;
@@ -422,11 +426,12 @@ module awl_checker
       fail("reset", $sformatf("response, completion or hint valid high %s", phase));
     if (o_axi_awvalid || o_axi_wvalid || o_axi_arvalid)
       fail("reset", $sformatf("AXI valid high %s", phase));
-    if (!i_rst_n && (o_axi_bready || o_axi_rready))
-      fail("reset", $sformatf("AXI ready high %s", phase));
   endfunction
 
+  // Every cycle with i_rst_n low is checked, the first one included, because that is the cycle
+  // in which an output driven only from reset registers is still high.
   function automatic bit handle_reset();
+    string phase;
     if (!i_rst_n) begin
       reset_seen = 1'b1;
       reset_cycles++;
@@ -434,15 +439,21 @@ module awl_checker
       init_done   = 1'b0;
       credit_seen = 1'b0;
       if (reset_cycles == 1) clear_state();
-      if (reset_cycles > 1) begin
-        check_outputs_quiet("in reset");
-        if (o_crd_rd || o_crd_wb || o_crd_st) fail("reset", "credit returned in reset");
-      end
+      if (reset_cycles == 1) phase = "in the first cycle of reset";
+      else phase = "in reset";
+      check_outputs_quiet(phase);
+      if (o_axi_bready || o_axi_rready) fail("reset", $sformatf("AXI ready high %s", phase));
+      if (o_crd_rd || o_crd_wb || o_crd_st) fail("reset", $sformatf("credit returned %s", phase));
+      if (o_apb_pready) fail("reset", $sformatf("PREADY high %s", phase));
       return 1'b1;
     end
     reset_cycles = 0;
     if (!reset_seen) return 1'b1;
     since_reset++;
+    if (since_reset == 1 && (o_axi_bready || o_axi_rready))
+      fail("reset", "BREADY or RREADY high in the first cycle after reset");
+    if (since_reset >= 2 && !o_axi_bready)
+      fail("axi", $sformatf("BREADY low in cycle %0d after reset", since_reset));
     if (!init_done && (o_creq_ready || o_sreq_ready || o_crd_rd || o_crd_wb || o_crd_st)) begin
       if (since_reset < INIT_CYCLES)
         fail("reset", $sformatf(
@@ -1221,8 +1232,16 @@ module awl_checker
       ar_last[o_axi_araddr[ADDR_W-1:OFFSET_W]] = cycle;
     end
 
-    if (i_axi_rvalid && r_beat[id] == 1 && !o_axi_rready)
-      fail("axi", $sformatf("second R beat of ID %0d refused", id));
+    // RREADY falls only in the cycle after a beat was taken, and the input stage is empty in
+    // the second cycle after reset.
+    if (since_reset >= 2 && !o_axi_rready && (since_reset == 2 || (rready_last && !r_taken_last)))
+      fail("axi", $sformatf(
+           "RREADY low in cycle %0d after reset with no R beat taken in the cycle before",
+           since_reset
+           ));
+    rready_last  = o_axi_rready;
+    r_taken_last = i_axi_rvalid && o_axi_rready;
+
     if (!(i_axi_rvalid && o_axi_rready)) return;
     if (ar_q[id].size() == 0) begin
       fail("axi", $sformatf("R beat with ID %0d and no read outstanding", id));
@@ -1280,7 +1299,6 @@ module awl_checker
     cycle++;
     u_model.tick(cycle);
     if (handle_reset()) return;
-    if (credit_seen && !o_axi_bready) fail("axi", "BREADY low after initialization");
     monitor_apb();
     monitor_requests();
     monitor_credits();

@@ -740,9 +740,12 @@ module tb_top;
 
   // PORTS AROUND RESET
 
-  // From reset until the first credit returns, no ready and no valid may be high, and the cycles
-  // of the first credit and the first accepted request are kept for the reset tests.
+  // No ready, valid or credit output may be high in a cycle with rst_n low, BREADY and RREADY
+  // stay low in the first cycle after reset, and from then until the first credit returns no
+  // valid may be high. The cycles of the first credit and the first accepted request are kept for
+  // the reset tests.
   bit reset_quiet = 1'b0;
+  bit reset_last = 1'b0;
   int unsigned quiet_cycles = 0;
   longint unsigned release_cycle = 0;
   longint unsigned first_crd_rd_cycle = 0;
@@ -754,15 +757,30 @@ module tb_top;
   initial begin
     forever begin
       @(posedge clk);
+
+      // in reset, the first cycle included
+      if (!rst_n && (creq_ready || cwd_ready || sreq_ready || swd_ready || crsp_valid ||
+                     ccmp_valid || scmp_valid || hint_valid || crd_rd || crd_wb || crd_st ||
+                     axi_arvalid || axi_awvalid || axi_wvalid || axi_bready || axi_rready ||
+                     apb_pready)) begin
+        if (reset_last) tb_error("a ready, valid or credit output is high in reset");
+        else tb_error("a ready, valid or credit output is high in the first cycle of reset");
+      end
+
+      // first cycle after reset
+      if (rst_n && reset_last && (axi_bready || axi_rready))
+        tb_error("BREADY or RREADY high in the first cycle after reset");
+
+      // tag walk, request readies only until its SETS / 4 cycles have passed
       if (rst_n && (crd_rd || crd_wb || crd_st)) reset_quiet = 1'b0;
-      // BREADY and RREADY need only be low in reset itself, and request readies only until the
-      // SETS / 4 cycles of the tag walk have passed.
       if (rst_n) quiet_cycles++;
-      if (reset_quiet && (((creq_ready || cwd_ready || sreq_ready || swd_ready) &&
-                           (!rst_n || quiet_cycles <= SETS / 4)) || crsp_valid ||
-                          ccmp_valid || scmp_valid || hint_valid || axi_arvalid || axi_awvalid ||
-                          axi_wvalid || (!rst_n && (axi_bready || axi_rready))))
-        tb_error("a ready or valid is high during reset or the initialization walk");
+      if (rst_n && reset_quiet && (((creq_ready || cwd_ready || sreq_ready || swd_ready) &&
+                                    quiet_cycles <= SETS / 4) || crsp_valid || ccmp_valid ||
+                                   scmp_valid || hint_valid || axi_arvalid || axi_awvalid ||
+                                   axi_wvalid))
+        tb_error("a ready or valid is high during the initialization walk");
+      reset_last = !rst_n;
+
       if (!rst_n) begin
         reset_quiet = 1'b1;
         quiet_cycles = 0;
