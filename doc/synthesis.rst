@@ -111,8 +111,10 @@ is skipped. There are no false paths, multicycle paths or other timing exception
      - The mesh stop beside the slice registers both directions. A unit alone gets the same
        budget at the ports it shares with its neighbours.
    * - ``i_rst_n``
-     - 1,040 in
-     - A synchronizer flop and a buffer tree get half of the cycle.
+     - 600 in
+     - The synchronizer flop sits beside the slice like the mesh stop. Its buffer tree is in the
+       netlist, where it is timed, and it also drives the reset gates of the port handshakes,
+       whose paths end at the output ports in the same cycle.
    * - ``i_axi_*``, ``o_axi_*``
      - 800 in, 800 out
      - The memory controller is reached across the chip interconnect.

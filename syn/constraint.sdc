@@ -46,9 +46,12 @@ awl_input_delay 600 [all_inputs -no_clocks]
 awl_output_delay 600 [all_outputs]
 
 # RESET
-# The synchronous reset comes from a synchronizer flop in this clock domain
-# and is spread by a buffer tree, which gets half of the cycle.
-awl_input_delay 1040 [get_ports -quiet i_rst_n]
+# The synchronous reset comes from a synchronizer flop in this clock domain,
+# placed beside the slice like the mesh stop, so it keeps the 600 ps of the
+# mesh inputs. Its buffer tree is part of the netlist and is timed there.
+# The tree also drives the gates that hold every port handshake low in the
+# first reset cycle, and those paths end at the output ports within the same
+# cycle.
 
 # MEMORY PORT
 # AXI runs to the memory controller across the chip interconnect, so the
