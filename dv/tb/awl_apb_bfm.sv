@@ -20,7 +20,8 @@ module awl_apb_bfm
   int unsigned error_count;
   string first_error = "";
   longint unsigned access_count;
-  int unsigned wait_limit = 16;  // access cycles before a missing PREADY is an error
+  int unsigned wait_limit = 16;  // access cycles out of reset before a missing PREADY is an error
+  logic access_in_reset;  // access phase on in the previous cycle, with i_rst_n low
 
   function automatic void note_error(input string msg);
     error_count++;
@@ -63,7 +64,7 @@ module awl_apb_bfm
     waited = 0;
     do begin
       @(posedge i_clk);
-      waited++;
+      if (i_rst_n) waited++;
       if (waited == wait_limit) note_error($sformatf("no PREADY for address %h", addr));
     end while (!i_pready && waited < wait_limit);
     rdata  = i_prdata;
@@ -101,11 +102,18 @@ module awl_apb_bfm
                  "%s at %h reads %h, expected %h under mask %h", name, addr, data, exp, mask));
   endtask
 
-  // ASSERTIONS
+  // An access phase that is on during a reset gets exactly one wait state after it.
+  always_ff @(posedge i_clk) access_in_reset <= !i_rst_n && o_psel && o_penable;
 
-  // The register map has no wait states, so PREADY is high in every access phase.
+  // ASSERTIONS
   a_no_wait_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_psel && o_penable |-> i_pready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_psel && o_penable && !access_in_reset |-> i_pready)
   else note_error($sformatf("wait state on address %h", o_paddr));
+
+  a_wait_after_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_psel && o_penable && access_in_reset |-> !i_pready)
+  else note_error($sformatf("no wait state after reset on address %h", o_paddr));
 
 endmodule
