@@ -432,6 +432,30 @@ Tests
      - small
      - two resets of 3 and 4 cycles. ``o_axi_bready`` must be low in the first cycle after each and
        high in each of the 15 cycles after that
+   * - ``axi_comb_paths``
+     - full, small
+     - random reads, writes and stashes with backpressure, reordering and interleaved R. In each
+       of 4,000 cycles every AXI input is changed alone between the clock edges, to every other
+       value for the narrow inputs, and every AXI output is compared with its value before the
+       change. The input is restored before the next edge, the trials per input are printed, and
+       the test fails if any input got none
+   * - ``corner_r_stage``
+     - full, small
+     - scripted R beat orders through the R input stage: burst ``k+1`` of one ID back to back, or
+       with other IDs between its beats, while the readers of burst ``k`` hold the fill buffer on a
+       stalled response channel; the beats ``k0 j0 k1 e0 e1 j1`` in consecutive cycles with
+       SLVERR on ``e0`` alone (``e`` reads ERR with zero data, ``k`` and ``j`` read OK); every read
+       ID in use with first beats ahead of second beats. Every read returns its own line, and
+       ``RREADY`` falls only in the cycle after a beat was taken
+   * - ``reset_partial``
+     - full, small
+     - a reset cut into each kind of transfer: a core write and a stash whose beat 1 is offered in
+       the first reset cycle, a read response after beat 0 with beat 1 due or held by ready low,
+       and a read request presented in that cycle. After the walk the first write installs its
+       own data and the first read, with the same tag, returns the memory line with no stray
+       beat. APB reads and writes whose access phase spans the reset or begins in it complete in
+       the second cycle after it, reads with the reset value and writes as if set up in the first
+       cycle after it
    * - ``registers``
      - small
      - reset value of every register and partition entry, read-write fields with all-ones,
