@@ -180,7 +180,14 @@ slice, with its assertions on:
    * - ``perf_stream_miss``
      - back-to-back AR and R at a fixed read latency of 100 cycles
    * - ``reset_mid_traffic``
-     - resets in the middle of random traffic with reads at 10 to 30 cycles of latency
+     - resets in the middle of random traffic with reads at 10 to 30 cycles of latency, and a
+       reset while AR and W wait on a stalled memory
+   * - ``corner_r_stage``
+     - scripted R orders that fill the stage: back-to-back bursts of one ID while its fill buffer
+       is busy, an RRESP error on a first beat between bursts of one ID, and every ID in use
+   * - ``axi_comb_paths``
+     - every AXI input changed alone between clock edges under random traffic, with no AXI output
+       allowed to move
 
 With the R input stage in place, we linted the slice with Verilator ``-Wall`` at the full, layout
 and formal sizes and with slang at full size, checked the Verible format, ran ``make elab``, and
