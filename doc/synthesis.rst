@@ -858,47 +858,48 @@ delays and events.
 Figures
 -------
 
-``make netlist-check`` on the RTL of this release synthesized the 256-set slice to 349,602 cells
-and printed PASS for all three checks, on a machine shared with three layouts, a full-size
-synthesis and test runs (load average 10 to 24 on 8 cores). All 72 cell types of the netlist gave
-the same outputs on both sets of cell models. The first figures column is that run. The second is the
-first run of ``dv/netlist/run.sh``, on the netlist of an earlier commit with the tracker payload
-still in flops (409,802 cells, load average about 21), where ``smoke_paths`` ran 8,900 cycles
-(89 us at the testbench's 10 ns clock) with 4,133 commits, 17 write-backs and no error in the
-checker or the model. A run between the two, on the RTL of the seventh full-size synthesis
-(349,983 cells, 70 cell types), also passed all three checks.
+``make netlist-check`` on the RTL of this release, with the R input stage of ``awl_axi`` and the
+reset gates of the port handshakes, synthesized the 256-set slice to 352,375 cells and printed
+PASS for all three checks, beside a full-size synthesis, a layout and test runs on 8 cores. All
+72 cell types of the netlist gave the same outputs on both sets of cell models. The first figures
+column is that run. The second is the run on the RTL before those two changes (349,602 cells, load
+average 10 to 24), which also passed all three checks.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
      - This release, wall time and peak memory
-     - Earlier netlist, wall time and peak memory
+     - RTL before the R stage, wall time and peak memory
    * - Cell model check
      - under 1 minute
      - under 1 minute
    * - Verilator front end
+     - 265 s, 2,957 MB
      - 412 s, 2,882 MB
-     - 720 s, 3,249 MB
-   * - C++ compile at ``-O0``, two jobs
+   * - C++ compile at ``-O0``
+     - 307 s, 1,618 MB
      - 716 s, 1,112 MB per compiler
-     - 1,083 s, 1,766 MB per compiler
    * - ``smoke_paths``, seed 1
+     - 12 s, 34 MB
      - 38 s, 33 MB
-     - 57 s, 33 MB
    * - Start from X, Icarus build
+     - 45 s, 3,676 MB
      - 107 s, 3,668 MB
-     - 131 s, 4,242 MB
    * - Start from X, run
+     - 31 s, 1,272 MB
      - 91 s, 1,269 MB
-     - 108 s, 1,472 MB
+
+An earlier netlist with the tracker payload still in flops (409,802 cells) was the first run of
+``dv/netlist/run.sh``. There ``smoke_paths`` ran 8,900 cycles (89 us at the testbench's 10 ns
+clock) with 4,133 commits, 17 write-backs and no error in the checker or the model.
 
 Before ``run.sh`` was settled, a build by hand on the earlier netlist with the same options and
 the model compiled at ``-O1`` took 513 s in Verilator, 37 minutes in the C++ compiler and 44 s (22 s of CPU) for the
 test, which also passed. The unoptimized model is twice as slow, and its compile takes half the
 time, so ``run.sh`` uses ``-O0``.
 
-All three runs passed the start from X, with all 19 control outputs 0 or 1 in each of the 200
+Every run passed the start from X, with all 19 control outputs 0 or 1 in each of the 200
 cycles, as did the netlist of the RTL before the line buffers moved into RAM (550,350 cells).
 
 Not run
