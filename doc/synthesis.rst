@@ -630,13 +630,13 @@ routed database, and ``syn/pnr_report.tcl`` now leaves decaps out with taps and 
      - passed
      - not recorded
    * - ``awl_axi``
-     - 9,123
+     - 11,904
      - 0
      - 0
-     - 80 / 61
-     - 296 / 42
+     - 383 / 33
+     - 671 / 26
      - passed
-     - not recorded
+     - about 25 minutes with three threads, beside a full-size synthesis and the netlist checks
    * - ``awl_stash``
      -
      -
@@ -754,9 +754,13 @@ stopped in its fourth pass. Each of the three was laid out while other jobs ran,
 scheduling group was given a higher priority a layout got about one core of the four it asked
 for.
 
-The RTL changes since the ninth full-size run are assertions and their registers in sections
-left out of synthesis, and comments, so the figures of this note hold for the RTL of this
-release.
+``awl_axi`` was laid out again with the R input stage (``make pnr-awl_axi``). The stage adds 258
+flops of beat data per slot, which took the unit from 9,123 to 11,904 cells. Its worst setup path
+is now 383 ps at WC, where the earlier layout had 80 ps on the path into the per-ID accept bits
+that fed ``RREADY``. This layout ran with the earlier reset budget of 1,040 ps, which is stricter
+for setup than the present 600 ps and gives the same hold check, since the minimum input delay
+did not change. The other units were laid out before the R stage and the reset gates. Their RTL
+did not change, and the gates sit in ``awl_top``, which no unit layout contains.
 
 Earlier runs laid out ``awl_data_fill`` and ``awl_data_store`` two at a time with three
 threads each, beside a full-size synthesis, the netlist checks, a CI run and test builds. Both
