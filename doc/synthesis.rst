@@ -754,8 +754,8 @@ stopped in its fourth pass. Each of the three was laid out while other jobs ran,
 scheduling group was given a higher priority a layout got about one core of the four it asked
 for.
 
-``awl_axi`` was laid out again with the R input stage (``make pnr-awl_axi``). The stage adds 258
-flops of beat data per slot, which took the unit from 9,123 to 11,904 cells. Its worst setup path
+``awl_axi`` was laid out again with the R input stage (``make pnr-awl_axi``). Its two slots of beat
+data took the unit from 9,123 to 11,904 cells. Its worst setup path
 is now 383 ps at WC, where the earlier layout had 80 ps on the path into the per-ID accept bits
 that fed ``RREADY``. This layout ran with the earlier reset budget of 1,040 ps, which is stricter
 for setup than the present 600 ps and gives the same hold check, since the minimum input delay
