@@ -3,12 +3,26 @@
 // allocation and stash modes change under traffic, maintenance commands of all four kinds run under
 // traffic, AXI errors are answered on a few lines, and a phase of slow memory uses up the trackers,
 // the write-back entries and the ways of the hot sets.
+
+// TRACKER POOL MONITOR
+longint unsigned pool_full_cycles = 0;  // cycles with every tracker busy
+
+initial begin
+  forever begin
+    @(posedge clk);
+    if (rst_n && trk_free == '0) pool_full_cycles++;
+  end
+end
+
 task automatic test_random_traffic();
   bit full_size;
   int unsigned ops;
   int unsigned hot_sets;
   int unsigned spread;
   int unsigned depth;
+  int unsigned id;
+  logic [PID_W-1:0] pid;
+  logic [SRC_W-1:0] src;
   logic [LINE_W-1:0] rd_err_lines[$];
   logic [LINE_W-1:0] wr_err_lines[$];
 
@@ -18,6 +32,7 @@ task automatic test_random_traffic();
   spread = full_size ? 512 : 16;
   depth = full_size ? 96 : 32;
   clear_resources();
+  pool_full_cycles = 0;
 
   // hot sets hold twice as many lines as ways, and other lines are spread over the sets
   for (int s = 0; s < int'(hot_sets); s++)
@@ -102,14 +117,28 @@ task automatic test_random_traffic();
   u_mem.wr_latency = 200;
   u_mem.lat_jitter = 100;
   start_traffic(ops, 2 * TRACKERS + 2 * WB_ENTRIES);
+
+  // Writes held for write-back credits can fill the request limit with too few reads queued to
+  // take the last trackers. A burst of twice as many read misses as trackers, to lines outside the
+  // traffic, is sent once the phase is under way, so that the pool fills and later misses return.
+  wait_cycles(1000);
+  for (int i = 0; i < 2 * TRACKERS; i++) begin
+    pid = traffic_pids[$urandom_range(traffic_pids.size()-1)];
+    src = SRC_W'($urandom_range(traffic_srcs - 1));
+    u_core.send(OPC_READ, addr_of(line_at($urandom_range(SETS - 1), 6000 + i)), '0, '0, pid, src,
+                -1, 0, id);
+  end
   while (traffic_running > 0) @(posedge clk);
   u_mem.rd_latency = 5;
   u_mem.wr_latency = 2;
   u_mem.lat_jitter = 40;
 
   print_resources("random_traffic");
-  tb_check(res_ar_max >= TRACKERS, $sformatf(
-           "at most %0d AXI reads in flight, every tracker busy never seen", res_ar_max));
+  $display(
+      "random_traffic: tracker pool: %0d cycles with all %0d trackers busy, %0d returns for a full pool",
+      pool_full_cycles, TRACKERS, res_returns[RET_TRK_FULL]);
+  tb_check(pool_full_cycles > 0, "every tracker busy never seen");
+  tb_check(res_returns[RET_TRK_FULL] > 0, "no request returned for a full tracker pool");
   tb_check(res_aw_max >= WB_ENTRIES, $sformatf(
            "at most %0d AXI writes in flight, every write-back entry busy never seen", res_aw_max));
   tb_check(res_returns[RET_SET_FULL] > 0, "no miss found every way of its set held");
