@@ -236,6 +236,22 @@ mapping with a 2,083 ps target. It gave the same netlist size and the same slack
      - 472,928
      - 47,453 in the units
      - 484
+   * - tenth, R input stage and reset gates of the port handshakes, reset input at 1,040 ps
+     - -284
+     - -9,718
+     - 38, all from ``i_rst_n`` to the APB and AXI outputs
+     - -7
+     - 476,877
+     - 47,979 in the units
+     - 484
+   * - eleventh, the same RTL, reset input at 600 ps
+     - 0 (worst slack +101)
+     - 0
+     - none
+     - -7
+     - 476,877
+     - 47,979 in the units
+     - 484
 
 The fifth run timed the RTL with the line buffers in RAM, each line buffer one RAM with a per-bit
 write mask that selected the beat. The beat flop then drove the write mask of every macro column:
@@ -291,7 +307,7 @@ registered free of ``awl_ingress_credit`` (``free_now_r``). An inverter on 15 lo
 (``awl_data`` +260 ps, ``awl_mshr`` +240 ps, ``awl_tagpipe`` +178 ps, the port path +55 ps).
 The build folder of this run was lost before its flop count was copied out.
 
-The ninth run times the RTL of this release. The credit counter now takes a free as the
+The ninth run timed the RTL before the R input stage and the reset gates. The credit counter now takes a free as the
 difference between the free vector and its copy of the previous cycle (ingress unit note,
 "Timing"), so the entry next state is off the path, and ``awl_mshr`` loads the tracker fields only
 into the tracker that a commit allocates. No endpoint fails at either corner. The worst path per
@@ -346,6 +362,64 @@ each unit (416, in ``awl_data`` and ``awl_tagpipe``), so the table leaves macros
 ``scripts/synth_timing.tcl`` now counts the register file macros too, and has not been run
 since. The worst hold slack is -7 ps before clock tree synthesis and hold repair, as in every run since
 the fifth. Timing is with an ideal clock, and the full slice has not been placed or routed.
+
+The tenth and eleventh runs time the RTL of this release, with the R input stage of ``awl_axi``
+and the gates that hold every port handshake low from the first cycle of a reset. In the tenth
+run, with the reset input at 1,040 ps, the 38 failing endpoints were the gated outputs: the APB
+outputs by up to 284 ps and four AXI outputs by 33 to 46 ps. The reset reached the gates through
+five buffers of the synthesized tree (287 ps), and 1,040 ps of reset plus the 800 ps or 1,040 ps
+output budget leave 243 ps or 3 ps for them. That budget counted the reset's buffer tree twice,
+once in the port delay and once in the netlist, so the SDC now gives the reset the 600 ps of the
+mesh inputs (section "Constraints"). The eleventh run, on the same RTL with that SDC, has no
+failing endpoint at either corner, and the cells and flops are those of the tenth. The worst path
+per unit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Slack (ps)
+     - Flops
+     - Path
+   * - ``awl_axi``
+     - 574
+     - 2,245
+     - ``i_axi_rid`` to a read ID tracker FIFO count
+   * - ``awl_cfg``
+     - 317
+     - 918
+     - ``i_apb_paddr`` to ``o_apb_prdata`` of the unit
+   * - ``awl_data``
+     - 213
+     - 18,519
+     - a bank queue count to the slot release
+   * - ``awl_ingress``
+     - 101
+     - 7,125
+     - ``i_creq_opcode`` to the answer flag of an entry
+   * - ``awl_mshr``
+     - 104
+     - 6,299
+     - tracker state to the write mask of the reader RAM
+   * - ``awl_part``
+     - 571
+     - 2,240
+     - tracker state to the occupancy counters
+   * - ``awl_stash``
+     - 744
+     - 2,327
+     - the slot release of ``awl_data`` to the hint queue
+   * - ``awl_tagpipe``
+     - 212
+     - 8,306
+     - the P3 operation to the P4 row
+   * - output ports
+     - 156
+     -
+     - ``i_rst_n`` through the reset gate to ``o_apb_prdata``
+
+The reset gates sit in ``awl_top``, so no unit layout contains them, and this run times the reset
+tree as synthesis built it, before placement (README, known issues).
 
 Worst setup path ending in each unit in the second run:
 
@@ -406,10 +480,10 @@ Worst setup path ending in each unit in the second run:
 The one failing path of the second run goes from ``i_axi_rid`` through the per-ID select of
 ``r_burst_r`` and ``i_fill_buf_busy`` in ``awl_axi`` to ``o_axi_rready``. It gets 483 ps between
 the two AXI budgets and needs 492 ps. The RTL now registers one accept bit per read ID, and
-``o_axi_rready`` only selects it by ``i_axi_rid`` (finding T1 of the design review). A skid
-register on R would also have fixed the path, but it would refuse second beats while a first beat
-waits, which the specification does not allow. In the third and fourth runs that path has
-+58 ps, the worst of the slice. The next nine setup paths of the fourth run all end in the credit
+``o_axi_rready`` only selects it by ``i_axi_rid`` (finding T1 of the design review). In the third
+and fourth runs that path has +58 ps, the worst of the slice. That select still made a
+combinational path from an AXI input to an AXI output, which AXI4 does not allow, and from the
+tenth run on ``RREADY`` comes from the flops of the R input stage. The next nine setup paths of the fourth run all end in the credit
 counters of ``awl_ingress`` (``owed_r``), from ``i_rst_n`` (+90 to +127 ps) and from
 ``i_creq_opcode`` (+124 to +234 ps). The worst hold path is ``i_rst_n`` to the ``o_axi_bready``
 flop of ``awl_axi`` (+13 ps), followed by the ``o_apb_prdata`` flops to their ports (+27 ps).
