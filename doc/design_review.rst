@@ -349,14 +349,16 @@ RR5 before the RTL was merged.
      - specification gap
      - The requesters and the hint receiver are reset with the slice and drop what they had
        partly sent or received (slice interface, section "Reset").
-     - the reset tests of the top-level test plan
+     - test ``reset_partial``, the bus-functional models, which drop partial transfers at a reset
    * - RR3
      - The gates add a path from ``i_rst_n`` to the AXI outputs with 243 ps between the reset's
        1,040 ps and the port's 800 ps. The gates sit at the top level, which no layout contains,
        and ``make synth`` times the reset with an ideal drive.
-     - timing, not checked after placement
-     - None yet. The path is timed by ``make synth`` only (README, known issues).
-     - ``make synth``
+     - timing
+     - The reset's buffer tree is in the netlist, so the SDC gives the reset input the 600 ps of
+       the mesh inputs instead of 1,040 ps, which counted the tree twice. The gates are not in any
+       unit layout (README, known issues).
+     - ``make synth`` (+156 ps, where the same RTL failed by 284 ps with the reset at 1,040 ps)
    * - RR4
      - The memory port section said that no AXI output depends on an AXI input while the reset
        now gates the valids, and that a second beat can always leave while its own first beat may
@@ -370,7 +372,7 @@ RR5 before the RTL was merged.
      - unclear specification
      - It completes as an access set up in the first cycle after the reset and returns the value
        after the reset (register map, first section).
-     - the reset tests of the top-level test plan
+     - test ``reset_partial``
 
 We also worked these cases and found no fault: sixteen IDs interleaved with every first beat ahead
 of the second beats, a first beat waiting with another ID's second beat behind it, both slots
