@@ -348,9 +348,13 @@ Tests
        allocation policy and stash mode are changed, and clean and invalidate by range and by
        partition run (all four at the small size, two per seed at full size) with ``ARB_WEIGHT``
        0x8224. RRESP and BRESP errors hit four lines. Then a phase with 300-cycle reads and 200-cycle
-       writes over fresh lines. The test prints what the ports show of used-up resources (see
-       Resource use) and fails unless every tracker and every write-back entry was seen busy and
-       a miss was returned for a full set. Quiescent checks after each phase, memory check at
+       writes over fresh lines, into which a burst of twice as many read misses as trackers, to
+       lines outside the traffic, is sent 1,000 cycles after it starts, because writes held for
+       write-back credits can fill the request limit with too few reads to take the last
+       trackers. The test prints what the ports show of used-up resources (see Resource use) and
+       the cycles with every tracker busy (``trk_free`` all zero), and fails unless there was such
+       a cycle, a request was returned for a full tracker pool, every write-back entry was seen
+       busy and a miss was returned for a full set. Quiescent checks after each phase, memory check at
        the end
    * - ``corner_set_all_held``
      - full
@@ -1073,8 +1077,11 @@ count at the configured number shows that every one was busy. Trackers that wait
 their AR, and entries whose data is not yet in the line store, do not show, so the counts are
 lower bounds. Ways held by trackers show only as AXI reads in flight to one set, and a tracker
 stays open after its R until the fill is written, so the ports cannot show a full set. The return
-reasons of the commit record show it instead. The figures below come from runs of
-``random_traffic_full``, seeds 5 and 6, by ``dv/run_tests.sh``, the script of ``make test``.
+reasons of the commit record show it instead. The port count of AXI reads in flight is a lower
+bound of the busy trackers and not a check: a tracker that has taken its last R beat stays busy
+until its fill is written. The figures below come from runs of ``random_traffic_full``, seeds 5
+and 6, by ``dv/run_tests.sh``, the script of ``make test``, before the R input stage and the read
+burst of the slow phase.
 
 .. list-table::
    :header-rows: 1
