@@ -190,35 +190,18 @@ slice, with its assertions on:
        allowed to move
 
 With the R input stage in place, we linted the slice with Verilator ``-Wall`` at the full, layout
-and formal sizes and with slang at full size, checked the Verible format, ran ``make elab``, and
-ran these tests with ``COVERAGE=0``:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Result
-   * - ``smoke_paths`` (full, small), ``axi_errors``, ``corner_read_wb_buffer``
-     - pass
-   * - ``random_traffic`` (seeds 1 to 4 small, seed 1 ``one_credit``), ``reset_mid_traffic``
-     - pass
-   * - ``perf_read_hits``
-     - pass
-   * - ``perf_stream_miss``
-     - pass, 0.444 lines per cycle on AXI R
-   * - ``corner_fill_interleave``
-     - fails on the checker rule that a second R beat is never refused, which the interface
-       specification no longer makes. With that one check removed from a scratch copy of the
-       testbench, the test passed.
-   * - ``random_traffic_full`` (seeds 5 and 6), with the same check removed
-     - seed 5 passes. Seed 6 fails its own check that every tracker was seen busy, with at most
-       62 reads in flight.
-
-The testbench counts a read as in flight from AR to the handshake of its last R beat. In seed 6
-the slice reached at most 62 reads in flight and returned no request for full trackers, while the
-RTL before the stage reached 64, with 143 such returns, on the same seed. The stage takes beats
-that used to wait on the port for a busy fill buffer, which changes the timing of the random
-traffic, and we have not shown which effect keeps this seed from filling the trackers.
+and formal sizes and with slang at full size, checked the Verible format and ran ``make elab``.
+With ``COVERAGE=0`` on the slice as merged, ``smoke_paths``, ``reset_first_cycle``,
+``reset_mid_traffic``, ``random_traffic`` (seeds 1 to 4 small, seed 1 ``one_credit``),
+``random_traffic_full`` seed 5, ``corner_fill_interleave``, ``corner_r_stage``,
+``corner_read_wb_buffer``, ``axi_errors``, ``axi_comb_paths``, ``axi_bready_after_reset``,
+``registers``, ``perf_read_hits`` and ``perf_stream_miss`` (0.444 lines per cycle on AXI R, as
+before the stage) passed. ``random_traffic_full`` seed 6 then failed its own check that every
+tracker was seen busy. Probes in a scratch copy showed that on that seed the pool peaked at 63
+busy trackers, with and without the stage the limit of outstanding requests was mostly taken by
+writes waiting for write-back credits, and other seeds filled the pool with the stage as often as
+without it. The test now sends a burst of read misses in its slow phase and checks the pool
+directly, and both seeds pass (top-level test plan).
 
 ``make formal`` with the tasks ``progress``, ``progress_meet``, ``progress_meet_merge`` and
 ``progress_reach`` gave the results of the formal note unchanged. Both bounded proofs found no
