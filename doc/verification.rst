@@ -294,8 +294,8 @@ when that build used another compiler or ``TB_CXX_OPT`` (``build/tb/<config>/com
   again. With the top-level rows at their new cost the mutant step comes to about 45 CPU
   minutes, or about 28 once the table records the proof of ``M05`` on the current sources.
   Neither figure has been measured in a whole run of ``make mutants``.
-- The last ``.ci/run`` (clean clone, empty HOME, ``JOBS=8``, beside one layout on the 8-core
-  machine, load average 7 to 15) passed in 55 minutes and 217 CPU minutes. Lint, elaboration and
+- A ``.ci/run`` before the R input stage (clean clone, empty HOME, ``JOBS=8``, beside one layout
+  on the 8-core machine, load average 7 to 15) passed in 55 minutes and 217 CPU minutes. Lint, elaboration and
   ``make test`` took 32.4 minutes and 102.3 CPU minutes for 134 jobs (230 passed, 1 known
   failure). The three top-level builds took 1,463 (full), 1,185 (``one_credit``) and 1,095
   (small) CPU seconds, and the largest runs were ``maint_bound`` (281) and the ``awl_data`` full
@@ -306,6 +306,15 @@ when that build used another compiler or ``TB_CXX_OPT`` (``build/tb/<config>/com
   sources. ``make formal`` took 197 seconds and 18.9 CPU minutes, ``make coverage`` 9 seconds.
   At 217 CPU minutes a 2-core run needs at least 109 minutes, and without the three proofs about
   155 CPU minutes, or 78 minutes.
+- The last ``.ci/run`` (clean clone, empty HOME, ``JOBS=8``, on the 8-core machine with no other
+  work) passed in 15 minutes and 69.8 CPU minutes. Lint, elaboration and ``make test`` took 12.3
+  minutes and 49.7 CPU minutes for 140 jobs (237 passed). The three top-level builds took 725
+  (full), 566 (``one_credit``) and 488 (small) CPU seconds, and the largest runs were
+  ``maint_bound`` (158) and the ``awl_data`` full unit configuration (101). ``make mutants``
+  took 1.6 minutes and 11.2 CPU minutes, with every proof and waiver reused, ``make formal``
+  1.4 minutes and 8.8 CPU minutes, and ``make coverage`` 4 seconds. At 69.8 CPU minutes a 2-core
+  run needs at least 35 minutes. The builds took about half the CPU time of the runs before on
+  the same RTL size, which were made beside layouts, and that difference has not been examined.
 
 Tests
 =====
@@ -1511,19 +1520,15 @@ These are the runs that this note records, oldest first:
   configuration, ``one_credit_slots``, ``part_mask_high_ways``, the credit tests sized from the
   configured credits, the fill close time check of the data unit testbench and the assertions
   added to the AXI, maintenance, stash, data, tracker and primitive units.
-- With the reset gating of the port outputs, the checks of every cycle in reset and the RREADY and
-  BREADY rules of the interface specification (section "Memory port"), only the tests that exercise
-  them were run, without coverage: ``smoke_paths`` and ``reset_first_cycle`` (full and small),
-  ``reset_mid_traffic`` (seeds 1 and 2 small, seed 1 full), ``corner_fill_interleave`` (full),
-  ``random_traffic`` seed 1 (small) and ``axi_bready_after_reset`` (small) passed, and
-  ``random_traffic_full`` seeds 5 and 6 (full) failed on the RREADY rule. No other test has run
-  with these checks.
+- The last CI run (clean clone, empty HOME, ``JOBS=8`` on an otherwise idle 8-core machine), on
+  the RTL with the R input stage and the reset gates and the tests and checks added with them,
+  passed in 15 minutes and 69.8 CPU minutes: 237 passed and none failed, every mutant row kept the
+  status of the table, the proofs passed, and coverage was 98.9% of lines (2,236 of 2,261) and of
+  branches (734 of 742). It was the first CI run of ``axi_comb_paths``, ``corner_r_stage``,
+  ``reset_partial``, the stalled-memory phase of ``reset_mid_traffic``, the read burst and pool
+  check of ``random_traffic`` and the reset checks of every cycle with ``i_rst_n`` low.
 
-``dv/tests/known_issues.txt`` lists two runs, ``random_traffic_full`` seeds 5 and 6 (full), which
-fail the checker's RREADY rule. The RTL still selects ``o_axi_rready`` by the RID of the presented
-beat within the cycle and has no two-beat R input stage (interface specification, section "Memory
-port"), so RREADY can fall in a cycle after no beat was taken. Every error reported in both runs
-comes from that check.
+``dv/tests/known_issues.txt`` lists no run.
 
 In a copy of ``quota_set_limit`` that put A in way-mask mode instead of quota mode, each of its
 three cases failed on its own checks: lines of B written back, A's repeated reads served from the
