@@ -427,11 +427,18 @@ from the build of ``make test`` instead of looking them up in the cache. The sev
 --rows M21 M22 M24 M25 M28 M30 M32 --skip-baseline --jobs 2``, on a copy of the table). A whole
 ``make mutants`` was then timed in the last ``.ci/run``.
 
-In the last ``.ci/run``, with the shared objects, the step took 19.4 minutes and 96.0 CPU minutes
-and gave every row the status of the table. The seven top-level rows took 55 to 172 CPU seconds
+In a ``.ci/run`` with the shared objects, the step took 19.4 minutes and 96.0 CPU minutes and
+gave every row the status of the table. The seven top-level rows took 55 to 172 CPU seconds
 each. The proofs of ``M05``, ``M08`` and ``M23`` took 1,019, 674 and 2,001 CPU seconds, because
 assertions added at the ends of their files had changed the sources, and the table records the
 digests of those runs.
+
+The R input stage then moved the lines of ``M23`` and ``M24`` in ``rtl/awl_axi.sv``. Both rows
+were run again on the new source (``python3 scripts/mutants.py run --rows M23 M24
+--skip-baseline --jobs 2``): ``M24`` was killed by ``axi_errors``, and ``M23`` passed its tests
+and was proved equivalent again, and the table records its new digest. In the last ``.ci/run``
+the step reused 5 rows, ran the other 25 with the statuses of the table, and took 1.6 minutes and
+11.2 CPU minutes.
 
 Table
 =====
