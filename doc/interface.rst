@@ -557,9 +557,15 @@ at most 6 lines.
 Memory port
 ===========
 
-Each line miss takes one tracker. Tracker ``t`` reads with ``ARID = t mod 16``, and read bursts of
-different IDs can return in any order with their beats interleaved. Each read ID has one fill
-buffer. No AXI output depends on an AXI input within a cycle (``i_rst_n``, which gates the valids
+Each line miss takes one tracker and sends one AR. The slice gives read IDs in rotation: the first
+AR after a reset has ``ARID`` 0, and every later AR has the ID after that of the AR before it,
+wrapping from 15 to 0. At most ``ceil(TRACKERS / 16)`` reads of one ID (four at full size) are
+outstanding, and the next AR waits while its ID has that many. A build with fewer than 16 trackers
+rotates over ``TRACKERS`` IDs with one read each. The slice counts a read until its last beat has left the R input stage described
+below, so that AR can follow the handshake of that beat by a few cycles. Read bursts of different
+IDs can return in any order with their beats interleaved. Each read ID has one fill buffer. Bursts
+of one ID are 16 ARs apart, so with a memory that answers in AR order the fill buffer of an ID is
+free again before the next burst of that ID arrives. No AXI output depends on an AXI input within a cycle (``i_rst_n``, which gates the valids
 and readies as section "Reset" says, is not an AXI input here). R beats enter a two-beat input
 stage, and ``o_axi_rready`` comes from its registers. A beat leaves the stage, or passes straight through it, into the
 fill buffer of its ID, at most one beat per cycle. A second beat can leave once its first beat has
@@ -916,10 +922,13 @@ Trackers, write-back entries and memory (``awl_mshr``, ``awl_axi``)
   command queued ahead of it in its bank, where a read response waits for room on the response
   channel. Tests that bound a wake from a fill allow 32 cycles for the close, with the response
   channel ready.
-- ``o_ar_*`` carries a tracker and line to ``awl_axi``, which keeps a per-ID FIFO of trackers
-  (depth ``ceil(TRACKERS / 16)``, 1 at the formal size, where only IDs 0 to 3 are used) and takes
-  an AR only while the FIFO of its ID has room. It passes R beats from its input stage to the fill
-  buffers (``o_r_*``) and reports ``o_fill_done_*`` with the second beat. A beat's RRESP, the pop
+- ``o_ar_*`` carries a tracker and line to ``awl_axi``, which gives the AR the next read ID in
+  rotation over ``min(TRACKERS, 16)`` IDs and keeps a FIFO of tracker numbers per ID (depth
+  ``ceil(TRACKERS / min(TRACKERS, 16))``, 4 at full size and 1 at the formal and small sizes). It
+  takes an AR only while the FIFO of the next ID has room. It passes R beats from its input stage
+  to the fill buffers (``o_r_*``) and reports ``o_fill_done_*`` with the second beat, including the
+  read ID as ``o_fill_done_buf``. The tracker keeps that ID and sends it as ``buf_id`` of its fill
+  command, so the fill command names the buffer that holds its line. A beat's RRESP, the pop
   of the tracker FIFO and the fill report follow the beat when it leaves the stage, not when the
   port takes it. The first beat of a burst leaves the stage only while ``i_fill_buf_busy[id]`` is
   low.
