@@ -145,6 +145,7 @@ module awl_formal_wb
       .i_fill_buf_busy  ('0),
       .o_fill_done_valid(),
       .o_fill_done_trk  (),
+      .o_fill_done_buf  (),
       .o_fill_done_err  (),
       .o_ls_rd_valid    (ls_rd_valid),
       .o_ls_rd_idx      (ls_rd_idx),

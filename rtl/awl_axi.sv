@@ -67,6 +67,7 @@ module awl_axi
     input  logic [FILL_BUFS-1:0] i_fill_buf_busy,
     output logic                 o_fill_done_valid,
     output logic [TRK_IDX_W-1:0] o_fill_done_trk,
+    output logic [ AXI_ID_W-1:0] o_fill_done_buf,
     output logic                 o_fill_done_err,
 
     // LINE STORE READ FOR W
@@ -392,6 +393,7 @@ module awl_axi
   assign o_r_data          = r_data_r;
   assign o_fill_done_valid = fill_done_valid_r;
   assign o_fill_done_trk   = fill_done_trk_r;
+  assign o_fill_done_buf   = r_id_r;
   assign o_fill_done_err   = fill_done_err_r;
 
   // AW ISSUE

@@ -39,6 +39,7 @@ module awl_mshr_trk
     // FILLS
     input  logic                      i_fill_done_valid,
     input  logic      [TRK_IDX_W-1:0] i_fill_done_trk,
+    input  logic      [ AXI_ID_W-1:0] i_fill_done_buf,
     input  logic                      i_fill_done_err,
     output logic                      o_fill_valid,
     input  logic                      i_fill_ready,
@@ -82,6 +83,7 @@ module awl_mshr_trk
   logic [PID_W-1:0] pid_r[TRACKERS];
   logic [WB_IDX_W-1:0] wait_r[TRACKERS];
   logic [TRACKERS-1:0] err_r;
+  logic [AXI_ID_W-1:0] buf_r[TRACKERS];  // fill buffer holding the line
   logic [TRACKERS-1:0] fields_load;  // trackers taking the commit fields
 
   // PAYLOAD RAM
@@ -151,6 +153,7 @@ module awl_mshr_trk
   logic [PICK_W-1:0] fill_trk_r;
   logic [RDR_CNT_W-1:0] fill_count_r;
   logic fill_err_r;
+  logic [AXI_ID_W-1:0] fill_buf_r;
 
   // INVALIDATE REGISTER
   logic in_pick_valid;
@@ -338,6 +341,7 @@ module awl_mshr_trk
       end
       if (hit_fill_done[t]) begin
         err_r[t] <= i_fill_done_err;
+        buf_r[t] <= i_fill_done_buf;
       end
     end
   end
@@ -524,13 +528,14 @@ module awl_mshr_trk
       fill_trk_r   <= fill_pick_idx;
       fill_count_r <= count_r[fill_pick_idx];
       fill_err_r   <= err_r[fill_pick_idx];
+      fill_buf_r   <= buf_r[fill_pick_idx];
     end
   end
 
   always_comb begin
     o_fill         = '0;
     o_fill.trk     = TRK_IDX_W'(fill_trk_r);
-    o_fill.buf_id  = o_fill.trk[AXI_ID_W-1:0];
+    o_fill.buf_id  = fill_buf_r;
     o_fill.line    = fields_rd.line;
     o_fill.set     = fields_rd.set;
     o_fill.way     = fields_rd.way;

@@ -197,6 +197,7 @@ module awl_top
   logic        [    LINE_W-1:0]                   aw_line;
   logic                                           fill_done_valid;
   logic        [ TRK_IDX_W-1:0]                   fill_done_trk;
+  logic        [  AXI_ID_W-1:0]                   fill_done_buf;
   logic                                           fill_done_err;
   logic                                           b_valid;
   logic        [  WB_IDX_W-1:0]                   b_wb;
@@ -463,6 +464,7 @@ module awl_top
       .o_aw_line          (aw_line),
       .i_fill_done_valid  (fill_done_valid),
       .i_fill_done_trk    (fill_done_trk),
+      .i_fill_done_buf    (fill_done_buf),
       .i_fill_done_err    (fill_done_err),
       .i_b_valid          (b_valid),
       .i_b_wb             (b_wb),
@@ -544,6 +546,7 @@ module awl_top
       .i_fill_buf_busy  (fill_buf_busy),
       .o_fill_done_valid(fill_done_valid),
       .o_fill_done_trk  (fill_done_trk),
+      .o_fill_done_buf  (fill_done_buf),
       .o_fill_done_err  (fill_done_err),
       .o_ls_rd_valid    (ls_rd_valid),
       .o_ls_rd_idx      (ls_rd_idx),

@@ -79,6 +79,7 @@ module awl_mshr_tb;
   logic       [    LINE_W-1:0] aw_line;
   logic                        fill_done_valid;
   logic       [ TRK_IDX_W-1:0] fill_done_trk;
+  logic       [  AXI_ID_W-1:0] fill_done_buf;
   logic                        fill_done_err;
   logic                        b_valid;
   logic       [  WB_IDX_W-1:0] b_wb;
@@ -111,6 +112,7 @@ module awl_mshr_tb;
   int                          t_count           [  TRACKERS];
   int                          t_wait            [  TRACKERS];
   bit                          t_err             [  TRACKERS];
+  logic       [  AXI_ID_W-1:0] t_buf             [  TRACKERS];
 
   // WRITE-BACK MODEL
   wb_state_e                   w_state           [WB_ENTRIES];
@@ -209,6 +211,7 @@ module awl_mshr_tb;
       .o_aw_line          (aw_line),
       .i_fill_done_valid  (fill_done_valid),
       .i_fill_done_trk    (fill_done_trk),
+      .i_fill_done_buf    (fill_done_buf),
       .i_fill_done_err    (fill_done_err),
       .i_b_valid          (b_valid),
       .i_b_wb             (b_wb),
@@ -561,6 +564,7 @@ module awl_mshr_tb;
     in_ready          = 1'b0;
     fill_done_valid   = 1'b0;
     fill_done_trk     = '0;
+    fill_done_buf     = '0;
     fill_done_err     = 1'b0;
     fill_closed_valid = 1'b0;
     fill_closed_trk   = '0;
@@ -675,7 +679,7 @@ module awl_mshr_tb;
       fail($sformatf("fill command for tracker %0d in state %s", t, t_state[t].name()));
       return;
     end
-    if (fill.buf_id != AXI_ID_W'(t) || fill.line != t_line[t] || int'(fill.set) != t_set[t] ||
+    if (fill.buf_id != t_buf[t] || fill.line != t_line[t] || int'(fill.set) != t_set[t] ||
         fill.has_way != t_has_way[t] || (t_has_way[t] && int'(fill.way) != t_way[t]) ||
         fill.err != t_err[t]) begin
       fail($sformatf("fill command fields wrong for tracker %0d", t));
@@ -747,10 +751,12 @@ module awl_mshr_tb;
     fill_done_valid = (k >= 0);
     if (k >= 0) begin
       fill_done_trk = TRK_IDX_W'(events[k].idx);
+      fill_done_buf = AXI_ID_W'($urandom());
       fill_done_err = events[k].err;
       events.delete(k);
     end else begin
       fill_done_trk = TRK_IDX_W'($urandom());
+      fill_done_buf = AXI_ID_W'($urandom());
       fill_done_err = 1'($urandom());
     end
 
@@ -926,6 +932,7 @@ module awl_mshr_tb;
       if (t_state[t] != T_ARS) fail("test bench sent a fill to a tracker without AR");
       t_state[t]      = T_SEAL;
       t_err[t]        = fill_done_err;
+      t_buf[t]        = fill_done_buf;
       exp_rd_err      = fill_done_err;
       exp_rd_err_line = t_line[t];
     end
