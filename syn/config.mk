@@ -69,6 +69,9 @@ AWL_UTILIZATION_awl_data_rsp = 8
 AWL_UTILIZATION_awl_data_fill = 18
 AWL_UTILIZATION_awl_data_store = 18
 AWL_UTILIZATION_awl_ingress = 25
+# At 40% the router left awl_mshr with 3,141 violations after three passes, so its die is sized
+# at 30% to give the router more room.
+AWL_UTILIZATION_awl_mshr = 30
 export CORE_UTILIZATION = $(or $(AWL_UTILIZATION_$(AWL_TOP)),40)
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.55
