@@ -382,3 +382,117 @@ and ARVALID or WVALID high with the memory stalled when the reset comes. A full 
 drains, because a fill buffer is freed by its fill command, which follows both beats of its own
 burst and never waits for another R beat. With nothing waiting, a beat passes through the stage
 with the latency it had before, so one beat per cycle still reaches the fill buffers.
+
+Read ID rotation
+================
+
+The change that gives read IDs in rotation instead of ``ARID = t mod 16`` was reviewed in the same
+way, from the requirements, the slice interface (sections "Parameters", "Core response and
+completion", "Credits", "Ordering", "Memory port", "Reset", "Trackers, write-back entries and
+memory" and "Data banks"), the memory port notes and the data bank notes (section "Fill buffers").
+The RTL and the testbench were not read, and nothing was run for this review. ``awl_axi`` gives
+each AR the next ID, keeps a FIFO of tracker numbers per ID and holds an AR while the FIFO of the
+next ID is full. The fill report carries the read ID, and the tracker names that fill buffer in its
+fill command. The fixes below are not yet made.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RI1
+     - The memory port notes, section "Read channel", still give ``ARID = t mod 16``, an
+       ``o_ar_ready`` that depends on the ID of the request, and FIFOs that keep only the tracker
+       bits above the ID and can never fill. At full size, tracker 5 sends the first AR after a
+       reset and gets ``ARID`` 0. A FIFO that keeps only ``5 >> 4 = 0`` gives back tracker 0 at
+       the fill, and the readers of tracker 0 get the line of tracker 5. With a memory that
+       withholds ID 0, the reads sent as ARs 0, 16, 32 and 48 fill the FIFO of ID 0 while the
+       other IDs free their trackers, and AR 64 finds it full, which the notes say cannot
+       happen.
+     - data corruption if built from the notes
+     - Rewrite the section for the rotation: the ID counter, whole tracker numbers in the FIFO,
+       ``o_ar_ready`` from the FIFO of the next ID, and the full check as a stall that happens.
+     - Not covered yet. The reference model should catch a misnamed tracker in ``random_traffic``,
+       which reorders IDs. A test with a memory that withholds one ID until its FIFO is full is
+       still needed
+   * - RI2
+     - At 8 trackers (the small tests) section "Memory port" says that the rotation wraps from 15
+       to 0 and that bursts of one ID are 16 ARs apart, and then that a build with fewer than 16
+       trackers rotates over ``TRACKERS`` IDs. A port checker written from the first sentence
+       expects ``ARID`` 8 on the ninth AR after a reset, where the later sentence gives 0. The
+       FIFO depth is also given twice, as ``ceil(TRACKERS / 16)`` and as
+       ``ceil(TRACKERS / min(TRACKERS, 16))``.
+     - unclear specification
+     - State once that AR ``k`` after a reset (counted from 0 in handshakes) has ``ARID`` equal to
+       ``k mod min(TRACKERS, 16)``, that at most ``ceil(TRACKERS / 16)`` reads of one ID are
+       outstanding, and that bursts of one ID are ``min(TRACKERS, 16)`` ARs apart.
+     - Not covered yet. The AXI memory model of the testbench should check every ``ARID``
+       against the AR count since reset, at the full and small sizes
+   * - RI3
+     - A memory that answers one ID late slows every read. At full size, with ID 5 answered after
+       1,000 cycles and every other ID after 100, one AR in 16 has ID 5 and the stream stops
+       while four of them are outstanding. At most 64 ARs then leave in 1,000 cycles, or 0.064
+       lines per cycle on AXI R. With ``ARID = t mod 16`` the same memory ties up only the four
+       trackers of ID 5, and the other 60 still cover the 100-cycle latency.
+     - performance, outside the stated targets
+     - None, because the targets are measured at a fixed latency. An AR that skipped a full ID
+       would take an ID that depends on the cycle in which a beat leaves the R input stage, which
+       no port shows. Section "Memory port" should say that the AR stream waits for the slowest
+       ID.
+     - ``perf_stream_miss`` covers the target at a fixed latency. Nothing measures a slow ID
+
+We also worked these cases and found no fault:
+
+- A withheld ID stops AR but cannot deadlock. A full FIFO holds only reads already sent, and AXI
+  lets no R burst wait for a later AR. A full R input stage drains as before, because both held
+  first beats wait for fill buffers that are freed by fill commands, which wait for neither AR nor
+  R. A tracker with ``trk_wait_wb`` asks for no AR until its write-back entry is freed, so it takes
+  no ID and no FIFO slot, and no B waits for a read.
+- FIFO depth at any ``TRACKERS`` from 4 to 64. Across all IDs the FIFOs hold
+  ``min(TRACKERS, 16) x ceil(TRACKERS / 16)`` reads, which is never less than ``TRACKERS`` (48 at
+  40 trackers, 32 at 20). With a memory that answers in AR order, the read that last used the next
+  ID was sent that many ARs earlier. If it were still outstanding, every later read would be too,
+  and no tracker would be free for the new AR. The FIFO check therefore never holds an AR with
+  such a memory, and full trackers behave as they did with ``ARID = t mod 16``.
+- Fill buffer reuse. A burst is reported only after its first beat has entered the buffer of its
+  ID, and that beat enters only after the fill command of the burst before it has freed the
+  buffer. No two trackers hold one buffer ID at once, so ``buf_id`` always names the line of its
+  own tracker.
+- An ``RRESP`` error on a first beat, between two bursts of one ID. The error stays with the beat
+  in the stage and with its ID until the second beat leaves, as in RR1. The rotation does not
+  change it.
+- A reset in mid-burst. The ID counter, the FIFOs, the stage and the stored read IDs of the
+  trackers are control state and are reset. The memory is reset with the slice (R2), so the first
+  AR after the reset has ``ARID`` 0 and no old burst can arrive for it.
+- The budget at a fixed 100-cycle latency. On a ready response channel with an empty bank queue,
+  a fill buffer is free again about ten cycles after the handshake of its first beat. Its fill
+  report comes with the second beat, and the fill command, the reader pick, two response beats and
+  the bank grant follow, with the two cycles of the accept bit at the end. The next burst of the
+  same ID follows 15 other bursts at no more than one beat per cycle, so it arrives at least 32
+  cycles after the first. That leaves about 22 cycles for the bank queue, the response channel and
+  the round-robin pick of fill commands. With one reader per line, each fill takes two response
+  cycles and two bank cycles, no more than its burst takes on R, so no backlog forms.
+- Port checks. The ``ARID`` sequence depends only on the AR count since reset. Counting a read as
+  outstanding until its ``RLAST`` handshake, a checker can require at most
+  ``ceil(TRACKERS / 16)`` reads of each ID, because the slice frees the FIFO slot later than that.
+
+These points are not faults, but the specification should state them:
+
+- The 0.40 lines per cycle hold for one reader per line on a ready response channel. A stream at a
+  stride of four lines over dirty victims places the victim read and the fill write of every miss
+  in one bank, four bank cycles per line, and reaches at most 0.25 lines per cycle whatever the
+  IDs. Two merged readers per line need four response cycles per line and give the same limit.
+- "AR can follow the handshake of that beat by a few cycles" gives no bound. A stated number of
+  cycles from the ``RLAST`` handshake to the earliest AR of that ID would let a checker show that
+  no AR is held for longer than needed.
+- At 4 and 8 trackers a miss can now wait for the read sent 4 or 8 ARs before it, which never
+  happened with ``ARID = t mod 16`` because each tracker had an ID of its own. Response bounds and
+  time-outs set at those sizes should be checked again, and ``make formal`` has not been run on
+  the change.
+- The formal, small and full builds use 4, 8 and 64 trackers, so the ID counter always wraps at
+  a power of two. A build at 12 trackers, run with the small tests, would check the wrap from 11
+  to 0.
