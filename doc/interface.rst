@@ -557,16 +557,17 @@ at most 6 lines.
 Memory port
 ===========
 
-Each line miss takes one tracker and sends one AR. The slice gives read IDs in rotation: the first
-AR after a reset has ``ARID`` 0, and every later AR has the ID after that of the AR before it,
-wrapping from 15 to 0. At most ``ceil(TRACKERS / 16)`` reads of one ID (four at full size) are
-outstanding, and the next AR waits while its ID has that many. A build with fewer than 16 trackers
-rotates over ``TRACKERS`` IDs with one read each. The slice counts a read until its last beat has left the R input stage described
-below, so that AR can follow the handshake of that beat by a few cycles. Read bursts of different
-IDs can return in any order with their beats interleaved. Each read ID has one fill buffer. Bursts
-of one ID are 16 ARs apart, so with a memory that answers in AR order the fill buffer of an ID is
-free again before the next burst of that ID arrives. No AXI output depends on an AXI input within a cycle (``i_rst_n``, which gates the valids
-and readies as section "Reset" says, is not an AXI input here). R beats enter a two-beat input
+Each line miss takes one tracker and sends one AR. The slice gives read IDs in rotation over
+``N = min(TRACKERS, 16)`` IDs (16 at full size): AR ``k`` after a reset, counted from 0, has
+``ARID = k mod N``. At most ``ceil(TRACKERS / N)`` reads of one ID (four at full size) are
+outstanding, and the next AR waits while its ID has that many, so one slow ID holds back every
+later AR. The slice counts a read until its last beat has left the R input stage described below,
+so that AR can follow the handshake of that beat by a few cycles. Read bursts of different IDs can
+return in any order with their beats interleaved. Each read ID has one fill buffer. Bursts of one
+ID are ``N`` ARs apart, so with a memory that answers in AR order the fill buffer of an ID is free
+again before the next burst of that ID arrives.
+
+No AXI output depends on an AXI input within a cycle (``i_rst_n``, which gates the valids and readies as section "Reset" says, is not an AXI input here). R beats enter a two-beat input
 stage, and ``o_axi_rready`` comes from its registers. A beat leaves the stage, or passes straight through it, into the
 fill buffer of its ID, at most one beat per cycle. A second beat can leave once its first beat has
 left, and a first beat can leave once the fill buffer of its ID is free. Beats of one ID leave in order, and a beat can
@@ -923,9 +924,9 @@ Trackers, write-back entries and memory (``awl_mshr``, ``awl_axi``)
   channel. Tests that bound a wake from a fill allow 32 cycles for the close, with the response
   channel ready.
 - ``o_ar_*`` carries a tracker and line to ``awl_axi``, which gives the AR the next read ID in
-  rotation over ``min(TRACKERS, 16)`` IDs and keeps a FIFO of tracker numbers per ID (depth
-  ``ceil(TRACKERS / min(TRACKERS, 16))``, 4 at full size and 1 at the formal and small sizes). It
-  takes an AR only while the FIFO of the next ID has room. It passes R beats from its input stage
+  rotation (section "Memory port") and keeps a FIFO of tracker numbers per ID, as deep as the
+  limit of reads per ID (1 at the formal and small sizes). It takes an AR only while the FIFO of
+  the next ID has room. It passes R beats from its input stage
   to the fill buffers (``o_r_*``) and reports ``o_fill_done_*`` with the second beat, including the
   read ID as ``o_fill_done_buf``. The tracker keeps that ID and sends it as ``buf_id`` of its fill
   command, so the fill command names the buffer that holds its line. A beat's RRESP, the pop
