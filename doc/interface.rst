@@ -290,7 +290,7 @@ these fixed values:
    * - ``AxCACHE``
      - 4'b0011
    * - ``ARID``
-     - tracker number mod 16
+     - in rotation, section "Memory port"
    * - ``AWID``
      - write-back entry number
 
