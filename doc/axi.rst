@@ -11,14 +11,18 @@ Read channel
 ============
 
 AR is driven from a two-register skid buffer (``awl_axi_skid``), so that ``ARVALID``, ``ARID``
-and ``ARADDR`` come straight from flops and ``o_ar_ready`` depends only on registers and the ID
-of the request. One AR can be accepted and issued every cycle.
+and ``ARADDR`` come straight from flops. One AR can be accepted and issued every cycle.
 
-Tracker ``t`` reads with ``ARID = t mod 16``. Because several trackers share an ID, we keep a FIFO
-of tracker numbers per ID, pushed when the tracker's AR is accepted from ``awl_mshr`` and popped
-when the second beat of a burst of that ID leaves the R stage. AXI4 returns bursts of one ID in
-issue order, and beats of one ID leave the stage in order, so the head of the FIFO always names
-the tracker of the burst that is leaving. The FIFO holds only the tracker bits above the ID.
+Read IDs are given in rotation. A counter holds the ID of the next AR and steps by one for every AR
+taken from ``awl_mshr``, so bursts of one ID are ``min(TRACKERS, 16)`` ARs apart. With a memory
+that answers in AR order, the fill buffer of an ID has been freed by its fill command before the
+next burst of that ID arrives, and a first beat does not wait in the R stage.
+
+Because several trackers share an ID, we keep a FIFO of tracker numbers per ID. It is pushed with
+the whole tracker number when the AR is taken from ``awl_mshr`` and popped when the second beat of
+a burst of that ID leaves the R stage. AXI4 returns bursts of one ID in issue order, and beats of
+one ID leave the stage in order, so the head of the FIFO names the tracker of the burst that is
+leaving. ``o_fill_done_trk`` is read from that head.
 
 .. list-table::
    :header-rows: 1
@@ -27,12 +31,20 @@ the tracker of the burst that is leaving. The FIFO holds only the tracker bits a
      - Value
    * - read IDs in use
      - ``min(TRACKERS, 16)``
+   * - next read ID
+     - 0 out of reset, plus one for every AR taken, wrapping from ``min(TRACKERS, 16) - 1`` to 0
    * - FIFO depth per ID
-     - ``ceil(TRACKERS / 16)``, 4 at full size
+     - ``ceil(TRACKERS / min(TRACKERS, 16))``, 4 at full size and 1 at the formal size
+   * - FIFO entry
+     - tracker number, ``TRK_IDX_W`` bits
    * - ``o_ar_ready`` low
-     - skid register full, or the FIFO of the request's ID full
+     - skid register full, or the FIFO of the next read ID full
 
-With one tracker per FIFO slot the FIFO can never fill, and the full check is kept only as a guard.
+The counter and the FIFO counts are registers, so ``o_ar_ready`` does not depend on ``i_ar_trk``
+or on any AXI input. While bursts leave the stage in AR order, the FIFO of the next ID is never
+full, because the ``TRACKERS - 1`` reads that can be outstanding hold fewer of that ID than the
+FIFO depth. A memory that reorders across IDs can fill it. The rotation never skips an ID, so every
+later AR then waits until the oldest burst of that ID has left the stage.
 
 R input stage
 -------------
@@ -72,8 +84,9 @@ Both beats and the fill report are registered once as they leave the stage:
      - Cycle after the beat leaves the stage
    * - ``o_r_valid``, ``o_r_id``, ``o_r_beat``, ``o_r_data``
      - every beat, no backpressure
-   * - ``o_fill_done_valid``, ``o_fill_done_trk``, ``o_fill_done_err``
-     - second beat, in the same cycle as its ``o_r_valid``
+   * - ``o_fill_done_valid``, ``o_fill_done_trk``, ``o_fill_done_buf``, ``o_fill_done_err``
+     - second beat, in the same cycle as its ``o_r_valid``, with ``o_fill_done_buf`` equal to
+       ``o_r_id``
 
 Note that the register stage makes the fill buffer see a first beat one cycle late. The next first
 beat of the same ID leaves at least two cycles later, so ``i_fill_buf_busy`` must be high from the
@@ -126,6 +139,15 @@ Assertions
      - payload held while valid and not ready
    * - ``p_wlast_second_beat``, ``p_rlast_second_beat``
      - ``WLAST`` and ``RLAST`` on the second beat only, ``RLAST`` checked as the beat leaves
+   * - ``p_ar_id_in_use``, ``p_ar_id_hold``, ``p_ar_port_rotation``
+     - the next read ID is below ``min(TRACKERS, 16)`` and changes only with an AR taken, and the
+       ARs on the port follow the rotation from 0 after reset
+   * - ``p_ar_push_id``, ``p_ar_fifo_room``, ``p_ar_fifo_pop``
+     - a taken AR pushes the FIFO of the next read ID and no other, never into a full FIFO, and
+       no FIFO is popped while empty
+   * - ``p_ar_trk_once``, ``p_fill_trk_read``
+     - no AR for a tracker whose read is outstanding, and every fill names a tracker with a read
+       outstanding
    * - ``p_r_expected``, ``p_r_after_ar``
      - no beat leaves the stage for an ID with an empty tracker FIFO, and none arrives before
        its AR has left
@@ -207,3 +229,12 @@ directly, and both seeds pass (top-level test plan).
 ``progress_reach`` gave the results of the formal note unchanged. Both bounded proofs found no
 counterexample at their depths with the same bounds, and the two reach tasks failed as expected
 in frames 26 and 28.
+
+With read IDs in rotation, we ran ``make lint``, which covers Verilator ``-Wall`` and slang at the
+full, layout and formal sizes and on the synthesis list, the formal harnesses and the Verible
+format. With ``COVERAGE=0`` and a reference model that checks ``ARID`` against the rotation,
+``smoke_paths``, ``corner_r_stage``, ``corner_fill_interleave``, ``axi_errors``,
+``axi_comb_paths``, ``reset_mid_traffic`` and ``perf_stream_miss`` passed at the sizes that
+``dv/tests/list.txt`` gives them. ``perf_stream_miss`` measured 0.500 lines per cycle on AXI R over
+20,000 cycles. The other tests of the suite, ``make elab``, ``make formal`` and the mutants were not
+run for this change.

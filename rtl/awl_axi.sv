@@ -85,8 +85,8 @@ module awl_axi
 
   localparam int AXI_IDS = 1 << AXI_ID_W;
   localparam int ID_USED = (TRACKERS < AXI_IDS) ? TRACKERS : AXI_IDS;
-  localparam int ID_DEPTH = (TRACKERS + AXI_IDS - 1) / AXI_IDS;  // trackers sharing one ARID
-  localparam int TRK_HI_W = TRK_IDX_W - AXI_ID_W;
+  localparam int ID_DEPTH = (TRACKERS + ID_USED - 1) / ID_USED;  // reads outstanding per ARID
+  localparam logic [AXI_ID_W-1:0] ID_LAST = AXI_ID_W'(ID_USED - 1);
   localparam int AR_PAY_W = AXI_ID_W + LINE_W;
   localparam int AW_PAY_W = WB_IDX_W + LINE_W;
   localparam int W_PAY_W = BEAT_W + BEAT_BYTES + 1;
@@ -98,92 +98,94 @@ module awl_axi
   localparam int STAGE_DEPTH = 2;  // R beats held while RREADY is registered
 
   // Out of reset
-  logic                                  run_r;
+  logic                                   run_r;
 
   // AR
-  logic                                  ar_skid_ready;
-  logic                                  ar_skid_valid;
-  logic [    AR_PAY_W-1:0]               ar_skid_data;
-  logic [    AXI_ID_W-1:0]               ar_id;
-  logic                                  ar_push;
-  logic [     AXI_IDS-1:0]               ar_fifo_full;
-  logic [     AXI_IDS-1:0]               ar_fifo_empty;
-  logic [     AXI_IDS-1:0][TRK_HI_W-1:0] ar_fifo_hi;
+  logic                                   ar_skid_ready;
+  logic                                   ar_skid_valid;
+  logic [    AR_PAY_W-1:0]                ar_skid_data;
+  logic [    AXI_ID_W-1:0]                ar_id_r;  // ID of the next AR
+  logic                                   ar_push;
+  logic [     AXI_IDS-1:0]                ar_fifo_push;
+  logic [     AXI_IDS-1:0]                ar_fifo_pop;
+  logic [     AXI_IDS-1:0]                ar_fifo_full;
+  logic [     AXI_IDS-1:0]                ar_fifo_empty;
+  logic [     AXI_IDS-1:0][TRK_IDX_W-1:0] ar_fifo_trk;
 
   // R input stage
-  logic                                  rready_r;
-  logic                                  r_accept;
-  logic                                  r_in_bad;
-  logic                                  r_in_held;  // an older beat of the incoming ID waits
-  logic                                  r_pass;
-  logic [ STAGE_DEPTH-1:0]               stage_valid_r;
-  logic [ STAGE_DEPTH-1:0]               stage_valid_nxt;
-  logic [ STAGE_DEPTH-1:0][AXI_ID_W-1:0] stage_id_r;
-  logic [ STAGE_DEPTH-1:0][  BEAT_W-1:0] stage_data_r;
-  logic [ STAGE_DEPTH-1:0]               stage_bad_r;  // RRESP not OKAY
-  logic                                  stage_old_r;  // older slot while both are full
-  logic [ STAGE_DEPTH-1:0]               stage_can;
-  logic [ STAGE_DEPTH-1:0]               stage_go;
-  logic                                  stage_push;
-  logic                                  stage_slot;
+  logic                                   rready_r;
+  logic                                   r_accept;
+  logic                                   r_in_bad;
+  logic                                   r_in_held;  // an older beat of the incoming ID waits
+  logic                                   r_pass;
+  logic [ STAGE_DEPTH-1:0]                stage_valid_r;
+  logic [ STAGE_DEPTH-1:0]                stage_valid_nxt;
+  logic [ STAGE_DEPTH-1:0][ AXI_ID_W-1:0] stage_id_r;
+  logic [ STAGE_DEPTH-1:0][   BEAT_W-1:0] stage_data_r;
+  logic [ STAGE_DEPTH-1:0]                stage_bad_r;  // RRESP not OKAY
+  logic                                   stage_old_r;  // older slot while both are full
+  logic [ STAGE_DEPTH-1:0]                stage_can;
+  logic [ STAGE_DEPTH-1:0]                stage_go;
+  logic                                   stage_push;
+  logic                                   stage_slot;
 
   // R beat leaving the stage
-  logic                                  leave_valid;
-  logic [    AXI_ID_W-1:0]               leave_id;
-  logic [      BEAT_W-1:0]               leave_data;
-  logic                                  leave_bad;
-  logic                                  leave_last;
-  logic [     AXI_IDS-1:0]               r_burst_r;  // first beat left, second pending
-  logic [     AXI_IDS-1:0]               r_burst_nxt;
-  logic [     AXI_IDS-1:0]               r_err_r;  // RRESP error on the first beat
-  logic [     AXI_IDS-1:0]               r_err_nxt;
-  logic [     AXI_IDS-1:0]               r_ok_r;  // the next beat of this ID can leave
-  logic [     AXI_IDS-1:0]               r_ok_nxt;
-  logic [     AXI_IDS-1:0]               r_first_take;
-  logic [     AXI_IDS-1:0]               r_first_take_r;
-  logic                                  r_valid_r;
-  logic [    AXI_ID_W-1:0]               r_id_r;
-  logic                                  r_beat_r;
-  logic [      BEAT_W-1:0]               r_data_r;
-  logic                                  fill_done_valid_r;
-  logic [   TRK_IDX_W-1:0]               fill_done_trk_r;
-  logic                                  fill_done_err_r;
+  logic                                   leave_valid;
+  logic [    AXI_ID_W-1:0]                leave_id;
+  logic [      BEAT_W-1:0]                leave_data;
+  logic                                   leave_bad;
+  logic                                   leave_last;
+  logic [     AXI_IDS-1:0]                r_burst_r;  // first beat left, second pending
+  logic [     AXI_IDS-1:0]                r_burst_nxt;
+  logic [     AXI_IDS-1:0]                r_err_r;  // RRESP error on the first beat
+  logic [     AXI_IDS-1:0]                r_err_nxt;
+  logic [     AXI_IDS-1:0]                r_ok_r;  // the next beat of this ID can leave
+  logic [     AXI_IDS-1:0]                r_ok_nxt;
+  logic [     AXI_IDS-1:0]                r_first_take;
+  logic [     AXI_IDS-1:0]                r_first_take_r;
+  logic                                   r_valid_r;
+  logic [    AXI_ID_W-1:0]                r_id_r;
+  logic                                   r_beat_r;
+  logic [      BEAT_W-1:0]                r_data_r;
+  logic                                   fill_done_valid_r;
+  logic [   TRK_IDX_W-1:0]                fill_done_trk_r;
+  logic                                   fill_done_err_r;
 
   // AW
-  logic                                  aw_skid_valid;
-  logic [    AW_PAY_W-1:0]               aw_skid_data;
-  logic                                  aw_fire;
+  logic                                   aw_skid_valid;
+  logic [    AW_PAY_W-1:0]                aw_skid_data;
+  logic                                   aw_fire;
 
   // W order and line store reads
-  logic                                  wq_empty;
-  logic                                  wq_full;
-  logic                                  wq_pop;
-  logic [    WB_IDX_W-1:0]               wq_head;
-  logic [    WQ_CNT_W-1:0]               wq_count;
-  logic                                  ls_rd;
-  logic                                  ls_beat_r;
-  logic                                  ls_pend_r;  // line store data arrives this cycle
-  logic                                  ls_pend_last_r;
-  logic [W_SLOT_CNT_W-1:0]               w_slots_r;  // reads in flight plus beats held
-  logic [W_SLOT_CNT_W-1:0]               w_slots_nxt;
+  logic                                   wq_empty;
+  logic                                   wq_full;
+  logic                                   wq_pop;
+  logic [    WB_IDX_W-1:0]                wq_head;
+  logic [    WQ_CNT_W-1:0]                wq_count;
+  logic                                   ls_rd;
+  logic                                   ls_beat_r;
+  logic                                   ls_pend_r;  // line store data arrives this cycle
+  logic                                   ls_pend_last_r;
+  logic [W_SLOT_CNT_W-1:0]                w_slots_r;  // reads in flight plus beats held
+  logic [W_SLOT_CNT_W-1:0]                w_slots_nxt;
 
   // W output
-  logic                                  w_valid_r;
-  logic [     W_PAY_W-1:0]               w_pay_r;
-  logic [     W_PAY_W-1:0]               w_pay_in;
-  logic                                  w_fire;
-  logic                                  w_out_free;
-  logic                                  w_skid_push;
-  logic                                  w_skid_pop;
-  logic                                  w_skid_empty;
-  logic                                  w_skid_full;
-  logic [     W_PAY_W-1:0]               w_skid_head;
-  logic [W_SKID_CNT_W-1:0]               w_skid_count;
+  logic                                   w_valid_r;
+  logic [     W_PAY_W-1:0]                w_pay_r;
+  logic [     W_PAY_W-1:0]                w_pay_in;
+  logic                                   w_fire;
+  logic                                   w_out_free;
+  logic                                   w_skid_push;
+  logic                                   w_skid_pop;
+  logic                                   w_skid_empty;
+  logic                                   w_skid_full;
+  logic [     W_PAY_W-1:0]                w_skid_head;
+  logic [W_SKID_CNT_W-1:0]                w_skid_count;
 
   // B
-  logic                                  b_valid_r;
-  logic [    WB_IDX_W-1:0]               b_wb_r;
-  logic                                  b_err_r;
+  logic                                   b_valid_r;
+  logic [    WB_IDX_W-1:0]                b_wb_r;
+  logic                                   b_err_r;
 
   // RUN FLAG
   always_ff @(posedge i_clk) begin
@@ -195,18 +197,28 @@ module awl_axi
   end
 
   // AR ISSUE
-  assign ar_id      = i_ar_trk[AXI_ID_W-1:0];
-  assign o_ar_ready = ar_skid_ready && !ar_fifo_full[ar_id];
+  // The ID is taken from a counter rather than from the tracker, so o_ar_ready does not wait on
+  // i_ar_trk.
+  assign o_ar_ready = ar_skid_ready && !ar_fifo_full[ar_id_r];
   assign ar_push    = i_ar_valid && o_ar_ready;
+
+  // Next read ID
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_id_r <= '0;
+    end else if (ar_push) begin
+      ar_id_r <= (ar_id_r == ID_LAST) ? '0 : ar_id_r + 1'b1;
+    end
+  end
 
   awl_axi_skid #(
       .WIDTH(AR_PAY_W)
   ) u_ar_skid (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(i_ar_valid && !ar_fifo_full[ar_id]),
+      .i_valid(i_ar_valid && !ar_fifo_full[ar_id_r]),
       .o_ready(ar_skid_ready),
-      .i_data ({ar_id, i_ar_line}),
+      .i_data ({ar_id_r, i_ar_line}),
       .o_valid(ar_skid_valid),
       .i_ready(i_axi_arready),
       .o_data (ar_skid_data)
@@ -225,26 +237,23 @@ module awl_axi
 
   // TRACKERS PER READ ID
   for (genvar id = 0; id < AXI_IDS; id++) begin : g_rid
+    assign ar_fifo_push[id] = ar_push && (ar_id_r == AXI_ID_W'(id));
+    assign ar_fifo_pop[id]  = leave_last && (leave_id == AXI_ID_W'(id));
+
     if (id < ID_USED) begin : g_used
-      logic push;
-      logic pop;
-
-      assign push = ar_push && (ar_id == AXI_ID_W'(id));
-      assign pop  = leave_last && (leave_id == AXI_ID_W'(id));
-
       // Count output left open
       /* verilator lint_off PINCONNECTEMPTY */
       awl_fifo #(
-          .WIDTH(TRK_HI_W),
+          .WIDTH(TRK_IDX_W),
           .DEPTH(ID_DEPTH)
       ) u_trk_fifo (
           .i_clk  (i_clk),
           .i_rst_n(i_rst_n),
-          .i_push (push),
-          .i_data (i_ar_trk[TRK_IDX_W-1:AXI_ID_W]),
+          .i_push (ar_fifo_push[id]),
+          .i_data (i_ar_trk),
           .o_full (ar_fifo_full[id]),
-          .i_pop  (pop),
-          .o_data (ar_fifo_hi[id]),
+          .i_pop  (ar_fifo_pop[id]),
+          .o_data (ar_fifo_trk[id]),
           .o_empty(ar_fifo_empty[id]),
           .o_count()
       );
@@ -252,7 +261,7 @@ module awl_axi
     end else begin : g_unused
       assign ar_fifo_full[id]  = 1'b1;
       assign ar_fifo_empty[id] = 1'b1;
-      assign ar_fifo_hi[id]    = '0;
+      assign ar_fifo_trk[id]   = '0;
     end
   end
 
@@ -382,7 +391,7 @@ module awl_axi
       r_id_r          <= leave_id;
       r_beat_r        <= r_burst_r[leave_id];
       r_data_r        <= leave_data;
-      fill_done_trk_r <= {ar_fifo_hi[leave_id], leave_id};
+      fill_done_trk_r <= ar_fifo_trk[leave_id];
       fill_done_err_r <= r_err_r[leave_id] || leave_bad;
     end
   end
@@ -674,6 +683,81 @@ module awl_axi
   endproperty
   assert property (p_r_expected)
   else $error("awl_axi: R for an ID with no read outstanding");
+
+  // Read ID rotation
+  localparam int TRK_NUMBERS = 1 << TRK_IDX_W;
+  logic [AXI_ID_W-1:0] ar_port_id_r;  // ID expected on the next AR handshake
+  logic [TRK_NUMBERS-1:0] trk_read_r;  // AR taken, last beat not yet left the stage
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_port_id_r <= '0;
+      trk_read_r   <= '0;
+    end else begin
+      if (o_axi_arvalid && i_axi_arready) begin
+        ar_port_id_r <= (ar_port_id_r == ID_LAST) ? '0 : ar_port_id_r + 1'b1;
+      end
+      if (leave_last) begin
+        trk_read_r[ar_fifo_trk[leave_id]] <= 1'b0;
+      end
+      if (ar_push) begin
+        trk_read_r[i_ar_trk] <= 1'b1;
+      end
+    end
+  end
+
+  property p_ar_id_in_use;
+    @(posedge i_clk) disable iff (!i_rst_n) 32'(ar_id_r) < ID_USED;
+  endproperty
+  assert property (p_ar_id_in_use)
+  else $error("awl_axi: next read ID %0d beyond the IDs in use", ar_id_r);
+
+  property p_ar_id_hold;
+    @(posedge i_clk) disable iff (!i_rst_n) !ar_push |=> $stable(
+        ar_id_r
+    );
+  endproperty
+  assert property (p_ar_id_hold)
+  else $error("awl_axi: next read ID changed without an AR");
+
+  property p_ar_push_id;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    ar_fifo_push == (ar_push ? (AXI_IDS'(1) << ar_id_r) : '0);
+  endproperty
+  assert property (p_ar_push_id)
+  else $error("awl_axi: tracker pushed for an ID other than the next read ID");
+
+  property p_ar_port_rotation;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (o_axi_arvalid && i_axi_arready) |-> (o_axi_arid == ar_port_id_r);
+  endproperty
+  assert property (p_ar_port_rotation)
+  else $error("awl_axi: ARID %0d out of rotation, %0d expected", o_axi_arid, ar_port_id_r);
+
+  property p_ar_fifo_room;
+    @(posedge i_clk) disable iff (!i_rst_n) (ar_fifo_push & ar_fifo_full) == '0;
+  endproperty
+  assert property (p_ar_fifo_room)
+  else $error("awl_axi: tracker pushed into a full read ID FIFO");
+
+  property p_ar_fifo_pop;
+    @(posedge i_clk) disable iff (!i_rst_n) (ar_fifo_pop & ar_fifo_empty) == '0;
+  endproperty
+  assert property (p_ar_fifo_pop)
+  else $error("awl_axi: pop of an empty read ID FIFO");
+
+  property p_ar_trk_once;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    ar_push |-> (32'(i_ar_trk) < TRACKERS) && !trk_read_r[i_ar_trk];
+  endproperty
+  assert property (p_ar_trk_once)
+  else $error("awl_axi: AR for tracker %0d while its read is outstanding", i_ar_trk);
+
+  property p_fill_trk_read;
+    @(posedge i_clk) disable iff (!i_rst_n) leave_last |-> trk_read_r[ar_fifo_trk[leave_id]];
+  endproperty
+  assert property (p_fill_trk_read)
+  else $error("awl_axi: fill reported for a tracker with no read outstanding");
 
   property p_rlast_second_beat;
     @(posedge i_clk) disable iff (!i_rst_n) leave_valid |-> (leave_rlast == r_burst_r[leave_id]);
