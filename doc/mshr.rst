@@ -15,7 +15,9 @@ address, set, way, state, reader count, write-back reference and error flag of e
 every field of the write-back entries. The partition of each tracker stays in flops as well, for
 the invalidate. The fields that only the fill command reads, one tracker at a time, sit in two
 payload RAMs with one ``awl_ram_2p`` row per tracker: a copy of the line, set and way in one, and
-the four readers of 14 bits in the other.
+the four readers of 14 bits in the other. The fill buffer of each tracker is also read only by the
+fill command, but it is kept in flops, because the fill report writes it in cycles in which a
+commit can hold the write port of the RAMs.
 
 Trackers
 ========
@@ -139,10 +141,10 @@ the two together come to 4,096 bits or less, as in the smaller test sizes, both 
   write finds its tracker free for an allocation and open for a merge (``p_alloc_free``,
   ``p_merge_limit``).
 - The fill command is the only reader. The tracker picked for the command is read in the cycle of
-  the pick, and the command register holds only the tracker, reader count and error flag. The
-  line, set, way and readers of ``o_fill`` come straight from the RAM output, which holds until
-  the next read. The next pick waits until the command is taken, so the command is stable while it
-  is stalled and one command can still be issued per cycle.
+  the pick, and the command register holds only the tracker, reader count, error flag and fill
+  buffer. The line, set, way and readers of ``o_fill`` come straight from the RAM output, which
+  holds until the next read. The next pick waits until the command is taken, so the command is
+  stable while it is stalled and one command can still be issued per cycle.
 - A merge into a tracker is never written in the cycle that the tracker is read, because it is
   sealed then and a merge into a sealed tracker is returned at P4. ``p_payload_read_not_written``
   checks this, because a read of the row being written returns the old contents.
@@ -201,11 +203,14 @@ invalidate is loaded, which happens only after read errors.
 AW requests are served in the order in which the entries' data became ready, from a FIFO of entry
 numbers, so ``o_aw_*`` comes straight from the FIFO head.
 
-The fill command carries ``buf_id = trk mod 16``, the reader count and list, and ``err``. A failed
-fill is answered through the same command with ``err`` set. When the tracker has a way, we then
-send ``OP_FILL_ERR`` (class ``CLS_IN``, with the line, way, partition and tracker) on
-``o_in_*`` and close the tracker at its commit. ``awl_data`` reports a close for a failed fill
-when it accepts the command, and that report is ignored here.
+``awl_axi`` gives read IDs in rotation, and each read ID has its own fill buffer, so the buffer that
+holds a line does not follow from the tracker number. A tracker keeps the read ID reported with its
+fill (``i_fill_done_buf``) and names it as ``buf_id`` of its fill command. The command also carries
+the tracker, the reader count and list, and ``err``. A failed fill is answered through the same
+command with ``err`` set. When the tracker has a way, we then send ``OP_FILL_ERR`` (class
+``CLS_IN``, with the line, way, partition and tracker) on ``o_in_*`` and close the tracker at its
+commit. ``awl_data`` reports a close for a failed fill when it accepts the command, and that report
+is ignored here.
 
 Assertions
 ==========
@@ -242,6 +247,8 @@ Assertions
      - AW is presented only for a queued entry, and the AW queue never overflows
    * - ``p_pick_requested``, ``p_valid_matches`` (``awl_mshr_pick``)
      - a pick names a requester, and there is a pick whenever there is a request
+   * - ``p_fill_buffer_kept``
+     - a fill command names the fill buffer that was reported with its tracker's fill
    * - ``p_payload_read_not_written``
      - no fill command reads the payload row written in the same cycle
    * - ``p_new_from_free``
@@ -465,11 +472,12 @@ Unit testbench
 
 ``dv/unit/mshr/run.sh`` builds ``awl_mshr_tb`` with Verilator in four configurations and runs seven
 tests on a fixed seed. The testbench plays the tag pipeline, ``awl_axi`` and ``awl_data`` from a
-behavioural model of the trackers and entries. It checks every registered output in every cycle,
-the search results, every presented request and every fill command field, and it drains all work
-at the end of each test. Commits that are returned or not valid carry random fields, which the
-unit must ignore. The random tests also print the field flop counts of section "Commit field
-loads".
+behavioural model of the trackers and entries. It checks every registered output in every cycle, the
+search results, every presented request and every fill command field, and it drains all work at the
+end of each test. Commits that are returned or not valid carry random fields, which the unit must
+ignore. Every fill report carries a random fill buffer, as does the idle fill report port, and the
+fill command must name the buffer reported for its tracker. The random tests also print the field
+flop counts of section "Commit field loads".
 
 .. list-table::
    :header-rows: 1
@@ -548,6 +556,16 @@ the synthesis copy of ``awl_ram_2p`` on the ``fakeregfile`` models, so each payl
 one ``fakeregfile_64x64`` model there. The other sizes use the behavioural wrapper. Seeds 2 to 9
 were run only before the payload RAM. The unit's synthesis figures are in sections "Size",
 "Commit timing" and "Commit field loads" above.
+
+With the fill buffer kept per tracker, the six configurations of ``dv/unit/mshr/run.sh`` passed
+(seed 1, ``COVERAGE=0``), as did ``make lint``, the formal tasks ``trk`` (k-induction, 75 s) and
+``trk_cover`` (53 s), run two at a time, and ``smoke_paths`` at the small and full sizes. On a
+copy of the RTL whose fill command named buffer ``trk mod 16``, the four ``awl_mshr_tb``
+configurations failed. ``p_fill_buffer_kept`` stopped every run, and with that assertion removed
+the fill command check of the testbench failed six of the seven tests, all but ``forward_hold``,
+which sends no fill. The mutant rows ``M07`` and ``M10`` point at their new lines and were not run
+again, since their text is unchanged. The other top-level tests, ``make elab``, the ``wb`` and
+``progress`` tasks and ``make synth`` were not run on this RTL.
 
 On the RTL with the field load of section "Commit field loads", ``make lint`` and ``make elab``
 passed, the formal

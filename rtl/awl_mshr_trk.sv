@@ -501,6 +501,8 @@ module awl_mshr_trk
   // A tracker is picked no earlier than the cycle after it sealed, so a reader merged in the
   // sealing cycle is already in its list. The payload RAM is read in the cycle of the pick and
   // holds its output until the next pick, which waits until the command is taken.
+  // Read IDs are given in rotation, so the fill buffer is the one kept from the fill report and
+  // cannot be derived from the tracker number.
   awl_mshr_pick #(
       .N(TRACKERS)
   ) u_fill_pick (
@@ -701,6 +703,18 @@ module awl_mshr_trk
   assert property (p_invalidate_matches)
   else
     $error("awl_mshr_trk: invalidate for tracker %0d carries another line or way", i_commit.op.trk);
+
+  property p_fill_buffer_kept;
+    @(posedge i_clk) disable iff (!i_rst_n) o_fill_valid |-> (o_fill.buf_id == buf_r[fill_trk_r]);
+  endproperty
+  assert property (p_fill_buffer_kept)
+  else
+    $error(
+        "awl_mshr_trk: fill command for tracker %0d names buffer %0d, its fill reported %0d",
+        fill_trk_r,
+        o_fill.buf_id,
+        buf_r[fill_trk_r]
+    );
 
   property p_payload_read_not_written;
     @(posedge i_clk) disable iff (!i_rst_n)
