@@ -559,13 +559,15 @@ were run only before the payload RAM. The unit's synthesis figures are in sectio
 
 With the fill buffer kept per tracker, the six configurations of ``dv/unit/mshr/run.sh`` passed
 (seed 1, ``COVERAGE=0``), as did ``make lint``, the formal tasks ``trk`` (k-induction, 75 s) and
-``trk_cover`` (53 s), run two at a time, and ``smoke_paths`` at the small and full sizes. On a
-copy of the RTL whose fill command named buffer ``trk mod 16``, the four ``awl_mshr_tb``
-configurations failed. ``p_fill_buffer_kept`` stopped every run, and with that assertion removed
-the fill command check of the testbench failed six of the seven tests, all but ``forward_hold``,
-which sends no fill. The mutant rows ``M07`` and ``M10`` point at their new lines and were not run
-again, since their text is unchanged. The other top-level tests, ``make elab``, the ``wb`` and
-``progress`` tasks and ``make synth`` were not run on this RTL.
+``trk_cover`` (53 s), run two at a time, and ``smoke_paths`` at the small and full sizes. The
+``awl_axi`` of those ``smoke_paths`` runs still read with ``ARID = trk mod 16``, so at the top level
+the reported buffer always equalled the tracker number. On a copy of the RTL whose fill command
+named buffer ``trk mod 16``, the four ``awl_mshr_tb`` configurations failed. ``p_fill_buffer_kept``
+stopped every run, and with that assertion removed the fill command check of the testbench failed
+six of the seven tests, all but ``forward_hold``, which sends no fill. The mutant rows ``M07`` and
+``M10`` point at their new lines and were not run again, since their text is unchanged. The other
+top-level tests, ``make elab``, the ``wb`` and ``progress`` tasks and ``make synth`` were not run on
+this RTL.
 
 On the RTL with the field load of section "Commit field loads", ``make lint`` and ``make elab``
 passed, the formal
