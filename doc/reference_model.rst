@@ -45,6 +45,9 @@ What the model tracks
    * - trackers and their readers
      - ``trk_alloc`` and ``trk_merge``
      - AR matching, RRESP errors
+   * - the next read ID and the reads open per ID
+     - AR handshakes and last R beats, cleared by reset
+     - read ID check
    * - write-back entries
      - ``wb_alloc``, then AW, W and B on the AXI port
      - exactly-once write-backs
@@ -121,8 +124,15 @@ awl slice interface specification, unless the register map is named.
      - Commit record, Where requests meet
    * - tracker
      - merges go to an open tracker of the same line, at most four readers. One AR per allocated
-       tracker, with ``ARID`` equal to the tracker number mod 16.
+       tracker.
      - Where requests meet, Memory port
+   * - read ID
+     - the n-th AR after a reset (n from 0) has ``ARID`` n mod ``min(TRACKERS, 16)``. No ID has
+       more than ``ceil(TRACKERS / min(TRACKERS, 16))`` reads from the handshake of its AR to that
+       of its last R beat. A read still counts in the cycle of its last beat, so an AR of its ID in
+       that cycle is counted with it. After a wrong ID the rotation is followed on from the ID
+       seen, so every break counts once.
+     - Memory port
    * - fill error
      - exactly one ``OP_FILL_ERR`` for every failed fill that had a way, and none otherwise
      - Errors

@@ -1251,7 +1251,7 @@ module awl_checker
     if (i_axi_rlast != (r_beat[id] == BEATS - 1))
       fail("axi", $sformatf("RLAST %0b on beat %0d of ID %0d", i_axi_rlast, r_beat[id], id));
     if (r_beat[id] == BEATS - 1) begin
-      u_model.axi_r_done(ar_q[id].pop_front(), r_err[id]);
+      u_model.axi_r_done(id, ar_q[id].pop_front(), r_err[id]);
       close_ar(id);
       r_beat[id] = 0;
       r_err[id]  = 1'b0;
@@ -1444,6 +1444,8 @@ module awl_checker
     $display("CHECKER: %0d reads, %0d writes, %0d commits, %0d write-backs, %0d hints checked",
              reads_checked, writes_checked, u_model.commits_seen, u_model.write_backs_checked,
              u_model.hints_checked);
+    $display("CHECKER: %0d ARs checked against the read ID rotation, at most %0d reads of one ID",
+             u_model.ars_checked, u_model.id_reads_peak);
     $display("CHECKER: %0d slot releases, %0d of them after the write's completion", slot_releases,
              slot_late_releases);
     $display(

@@ -119,6 +119,14 @@ module awl_ref_model
   int inst_trk[int];
   bit fill_err_due[int];
 
+  // READ IDS
+  localparam int READ_IDS = (TRACKERS < 16) ? TRACKERS : 16;
+  localparam int READS_PER_ID = (TRACKERS + READ_IDS - 1) / READ_IDS;
+  int next_read_id;  // ARID due on the next AR handshake
+  int id_reads[1<<AXI_ID_W];  // reads of each ID from AR to the last R beat
+  int ars_checked;
+  int id_reads_peak;
+
   // CACHE CONTENTS
   line_t view_line[SETS][WAYS];
   bit view_valid[SETS][WAYS];
@@ -277,6 +285,8 @@ module awl_ref_model
     inst_has_way.delete();
     inst_trk.delete();
     fill_err_due.delete();
+    next_read_id = 0;
+    foreach (id_reads[id]) id_reads[id] = 0;
     hint_credit.delete();
     hint_pending.delete();
     hint_q.delete();
@@ -334,6 +344,8 @@ module awl_ref_model
     commits_seen = 0;
     write_backs_checked = 0;
     hints_checked = 0;
+    ars_checked = 0;
+    id_reads_peak = 0;
     hint_merges = 0;
     hint_edge_drops = 0;
     hint_edge_merges = 0;
@@ -1241,6 +1253,25 @@ module awl_ref_model
     end
   endfunction
 
+  // After a wrong ID the rotation goes on from the ID seen, so that every break is one error.
+  function automatic void check_read_id(int id, line_t line);
+    ars_checked++;
+    if (id != next_read_id)
+      fail("read ID", $sformatf(
+           "AXI read of line %h with ARID %0d, the rotation expects %0d", line, id, next_read_id));
+    next_read_id = (id + 1) % READ_IDS;
+    id_reads[id]++;
+    if (id_reads[id] > id_reads_peak) id_reads_peak = id_reads[id];
+    if (id_reads[id] > READS_PER_ID)
+      fail("read ID", $sformatf(
+           "AXI read of line %h makes %0d reads of ID %0d outstanding, at most %0d",
+           line,
+           id_reads[id],
+           id,
+           READS_PER_ID
+           ));
+  endfunction
+
   function automatic int axi_ar(int id, line_t line);
     int found = -1;
     int count = 0;
@@ -1255,10 +1286,7 @@ module awl_ref_model
       fail("tracker", $sformatf("AXI read of line %h without a tracker", line));
       return -1;
     end
-    if (id != found % 16)
-      fail("tracker", $sformatf(
-           "AXI read of line %h with ARID %0d, tracker %0d expects %0d", line, id, found, found % 16
-           ));
+    check_read_id(id, line);
     for (int e = 0; e < WB_ENTRIES; e++) begin
       if (wbx[e].valid && wbx[e].line == line && !wbx[e].b_seen)
         fail("write-back", $sformatf(
@@ -1268,7 +1296,8 @@ module awl_ref_model
     return trk_inst[found];
   endfunction
 
-  function automatic void axi_r_done(int inst, bit err);
+  function automatic void axi_r_done(int id, int inst, bit err);
+    if (id_reads[id] > 0) id_reads[id]--;
     if (inst < 0 || !err) return;
     inst_err[inst] = 1'b1;
     if (inst_has_way[inst]) fill_err_due[inst] = 1'b1;

@@ -80,10 +80,12 @@ task automatic rstage_drain(input string what);
            "%s: %0d scripted R beats not taken", what, u_mem.r_script.size()));
 endtask
 
-// Opens a second burst of an ID by a new miss once the first has closed its tracker. Every other
-// tracker is held, so the new miss must take that tracker and its ID. Where the tracker does not
-// close while its readers wait, the response channel is let go until the AR is seen, and the
-// case then runs without a busy fill buffer.
+// Opens a second burst of an ID by a new miss once the first has closed its tracker. This is
+// needed only with 16 trackers or fewer, where the open bursts are the last TRACKERS ARs with one
+// burst per read ID. The rotation then gives the new miss the ID of the oldest, which is the one
+// freed, while every other ID stays held. Where the tracker does not close while its readers wait,
+// the response channel is let go until the AR is seen, and the case then runs without a busy fill
+// buffer.
 task automatic rstage_reuse(input logic [LINE_W-1:0] line, input int id, input int unsigned readers,
                             input string what);
   longint unsigned limit;
