@@ -534,6 +534,17 @@ Tests
      - full
      - streaming read misses, memory at a fixed 100-cycle latency with no stalls, 20,000 cycles
        after a 2,000-cycle warm-up: lines per cycle on AXI R, at least 0.40
+   * - ``perf_stream_slices``
+     - full
+     - one stream of read misses per slice ID and start, each after its own reset with
+       ``i_slice_id`` set for it: the lines of that slice in increasing order from the first one
+       at or above the start line, four reads queued at the core port from the first cycle after
+       reset, memory at a fixed 100-cycle latency in AR order with no stalls. Lines per cycle on
+       AXI R over 20,000 cycles after a 3,000-cycle warm-up, at least 0.40 for every stream. The
+       streams are slice 26 from line 0x213c82da, slice 11 from line 0x24bb760f, slices 22 and 13
+       (to which those two lines hash) from the same lines, slice 2 from line 0x3219ed14e6, the
+       testbench slice 9 from line 0x4000000, and four other slices with starts drawn from the
+       seed. Every stream is printed with its rate, and the minimum and mean at the end
    * - ``perf_isolation``
      - full
      - partition B with ways 0 to 3 and 6,144 lines (384 KiB, 3 per set) and 16 reads
@@ -1168,7 +1179,7 @@ Requirements and review findings
    * - reset under traffic and an access in the first cycle after reset
      - ``reset_mid_traffic``, ``reset_first_cycle``
    * - performance targets
-     - ``perf_read_hits``, ``perf_stream_miss``, ``perf_isolation``
+     - ``perf_read_hits``, ``perf_stream_miss``, ``perf_stream_slices``, ``perf_isolation``
 
 Partition, stash, ingress and maintenance audit
 ===============================================
