@@ -393,7 +393,7 @@ memory" and "Data banks"), the memory port notes and the data bank notes (sectio
 The RTL and the testbench were not read, and nothing was run for this review. ``awl_axi`` gives
 each AR the next ID, keeps a FIFO of tracker numbers per ID and holds an AR while the FIFO of the
 next ID is full. The fill report carries the read ID, and the tracker names that fill buffer in its
-fill command. The fixes below are not yet made.
+fill command.
 
 .. list-table::
    :header-rows: 1
@@ -414,11 +414,11 @@ fill command. The fixes below are not yet made.
        other IDs free their trackers, and AR 64 finds it full, which the notes say cannot
        happen.
      - data corruption if built from the notes
-     - Rewrite the section for the rotation: the ID counter, whole tracker numbers in the FIFO,
-       ``o_ar_ready`` from the FIFO of the next ID, and the full check as a stall that happens.
-     - Not covered yet. The reference model should catch a misnamed tracker in ``random_traffic``,
-       which reorders IDs. A test with a memory that withholds one ID until its FIFO is full is
-       still needed
+     - Section rewritten for the rotation: the ID counter, whole tracker numbers in the FIFO,
+       ``o_ar_ready`` from the FIFO of the next ID, and the full FIFO as a wait that happens. The
+       RTL keeps whole tracker numbers.
+     - ``axi_id_rotation`` (memory withholding one ID until its FIFO is full), the reference
+       model's data check in ``random_traffic``, which reorders IDs
    * - RI2
      - At 8 trackers (the small tests) section "Memory port" says that the rotation wraps from 15
        to 0 and that bursts of one ID are 16 ARs apart, and then that a build with fewer than 16
@@ -427,11 +427,12 @@ fill command. The fixes below are not yet made.
        FIFO depth is also given twice, as ``ceil(TRACKERS / 16)`` and as
        ``ceil(TRACKERS / min(TRACKERS, 16))``.
      - unclear specification
-     - State once that AR ``k`` after a reset (counted from 0 in handshakes) has ``ARID`` equal to
-       ``k mod min(TRACKERS, 16)``, that at most ``ceil(TRACKERS / 16)`` reads of one ID are
-       outstanding, and that bursts of one ID are ``min(TRACKERS, 16)`` ARs apart.
-     - Not covered yet. The AXI memory model of the testbench should check every ``ARID``
-       against the AR count since reset, at the full and small sizes
+     - Section "Memory port" now states once that AR ``k`` after a reset has
+       ``ARID = k mod N`` with ``N = min(TRACKERS, 16)``, the limit of ``ceil(TRACKERS / N)``
+       reads per ID and that bursts of one ID are ``N`` ARs apart.
+     - the reference model checks every ``ARID`` against the AR count since reset and the reads
+       outstanding per ID, in every top-level test at the small and full sizes;
+       ``axi_id_rotation``
    * - RI3
      - A memory that answers one ID late slows every read. At full size, with ID 5 answered after
        1,000 cycles and every other ID after 100, one AR in 16 has ID 5 and the stream stops
@@ -441,9 +442,11 @@ fill command. The fixes below are not yet made.
      - performance, outside the stated targets
      - None, because the targets are measured at a fixed latency. An AR that skipped a full ID
        would take an ID that depends on the cycle in which a beat leaves the R input stage, which
-       no port shows. Section "Memory port" should say that the AR stream waits for the slowest
-       ID.
-     - ``perf_stream_miss`` covers the target at a fixed latency. Nothing measures a slow ID
+       no port shows. Section "Memory port" now says that one slow ID holds back every later AR,
+       and the README lists it under known issues.
+     - ``perf_stream_slices`` and ``perf_stream_miss`` cover the target at a fixed latency, and
+       ``axi_id_rotation`` checks that the AR stream waits at a withheld ID. Nothing measures the
+       throughput with a slow ID
 
 We also worked these cases and found no fault:
 
