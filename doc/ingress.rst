@@ -495,90 +495,18 @@ same full-size testbench binary run by hand with the options that ``dv/run_tests
 Streaming misses
 ----------------
 
-We measured where ``perf_stream_miss`` loses its cycles with a probe bound into the testbench
-from a scratch file that is not in the repository. The probe ran before R beats went through the
-input stage of ``awl_axi`` (memory port notes, section "Read channel"), when ``RREADY`` itself
-refused a first beat whose fill buffer was busy. With the stage, the test still gives 0.444 lines
-per cycle, and the probe has not been run again. It counted, in every cycle of the test's
-window of 20,000 cycles, the free trackers, the holders of the tracker pool and their states, the
-close events, the AR and R handshakes and the fill buffers, and it followed every tracker from
-allocation to close. We ran it at full size with seed 1 on the present RTL and on the RTL before
-the change to one reservation per waiter, both built with the options of ``dv/run_tests.sh``
-without coverage. Seeds 2 to 5 gave the same figures on both, because the test draws no random
-input.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Measure
-     - Before the change
-     - Present RTL
-   * - lines per cycle on AXI R
-     - 0.485
-     - 0.444
-   * - R cycles with ``RVALID`` high and ``RREADY`` low
-     - 600
-     - 2,224
-   * - R cycles with ``RVALID`` low
-     - 0
-     - 0
-   * - mean free trackers
-     - 1.41
-     - 2.14
-   * - mean requests holding a tracker reservation, and of them asleep
-     - 3.12 and 0.007 (requests returned for a tracker, one reservation)
-     - 3.45 and 0.021
-   * - cycles from a tracker's close to its next allocation, mean and maximum
-     - 1.9 and 6
-     - 3.8 and 7
-   * - tracker life from allocation to close, and of it from AR to the fill done
-     - 130.0 and 123.0
-     - 140.2 and 133.2
-   * - close events, ``trk_unheld`` wakes
-     - 9,700 and none
-     - 8,888 and 0
-   * - cycles without an AR handshake in which no tracker waited for AR
-     - 2,497
-     - 6,947
-   * - ARs that follow one of the same ID within two ARs, per 2,000 cycles
-     - 15
-     - 56
-
-The memory had a read burst ready in every cycle of both windows, so the line rate is set by the
-cycles in which the slice refuses a beat. Half a line per cycle less those cycles gives 0.485 and
-0.444, and the 1,624 extra refused cycles account for the whole loss of 0.041 lines per cycle. In
-1,807 of the 2,224 the first beat of a burst found the fill buffer of its ID still busy with the
-previous burst of that ID. The other 417, one per run of refused beats, are the cycle in which that
-buffer had just drained and ``RREADY``, which is taken from the busy flags of the cycle before, was
-still low. The memory must hold a presented beat, so every burst behind it waits too, in runs of
-four to six cycles.
-
-The refused beats come from the order of the trackers in the AR stream. Fills arrive in AR order
-and trackers close in fill order, and a closed tracker is reused in that order, so the sequence of
-64 trackers and the spacing of their IDs repeats every 64 ARs. Only an allocation that takes the
-lowest-numbered free tracker instead of the one free longest changes it. That happened 61 times on
-the present RTL, the last 1,573 cycles after the first request, and 32 times before the change,
-the last 2,322 cycles after it. The window starts 2,000 cycles after the first request, and from
-those allocations on every AR named the same tracker as the AR 64 earlier. Both windows therefore
-measure an order fixed while the pool first filled, and the order that the present RTL left has
-about four times as many bursts close behind one of the same ID.
-
-The free trackers are not the cause. On average 0.02 holders were asleep, because a close came
-every 2.25 cycles and woke them. Of the 2.1 trackers kept for holders on average, 1.7 were kept
-for a holder that was in P0 to P4 at the time and 0.4 for one that was woken and not yet issued,
-so a kept tracker waited 3.8 cycles rather than 1.9 for a holder that was already replaying.
-Since R never ran dry, these cycles only shortened the queue at the memory and cost no throughput
-in this test. Had the trackers been the limit, 2.1 kept trackers over a life of 140 cycles would
-have been worth 0.015 lines per cycle.
-Every cycle issued an operation (8,889 allocations and 11,111 returns with ``RET_TRK_FULL``, of
-which 8,470 were requests without a reservation refused while a tracker was free).
-
-The loss therefore lies in the tracker choice and the fill buffer per read ID, not in the
-reservation rule, and no ingress change was made. As a check, we ran a scratch copy of the present
-RTL whose tracker pick starts after the tracker taken last, with the same probe. It gave 0.500
-lines per cycle with no refused beat, every AR 16 ARs after the last one of its ID and 2.25 kept
-trackers on average. That copy is not in the repository. The figures of different RTL versions in this
-test differ mainly by the tracker order that their warm-up leaves.
+Streaming read misses are limited by AXI R and the fill buffers, not by the reservations. We
+measured this with a probe bound into the testbench from a scratch file that is not in the
+repository, at full size on the RTL before the R input stage, when the read ID was the tracker
+number mod 16. In ``perf_stream_miss`` (0.444 lines per cycle on that RTL) the memory had a burst
+ready in every cycle of the window, and the whole loss was R beats refused while the fill buffer
+of their ID was still busy with the previous burst of that ID. How close those bursts came was set
+by the tracker order that the warm-up left. The reservations cost no throughput there: on average
+0.02 holders were asleep, because a close came every 2.25 cycles and woke them, and a tracker kept
+for a holder waited 3.8 cycles for it. Read IDs are now given in rotation (memory port notes,
+section "Read channel"), so the bursts of one ID are 16 ARs apart whatever the tracker order. The
+probe was not run on the present RTL. ``perf_stream_slices`` measures the streams of several slice
+IDs and starts, and the README gives its figures.
 
 Write data in RAM
 =================
