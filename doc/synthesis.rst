@@ -252,6 +252,14 @@ mapping with a 2,083 ps target. It gave the same netlist size and the same slack
      - 476,877
      - 47,979 in the units
      - 484
+   * - twelfth, read IDs in rotation, fill buffer kept per tracker
+     - 0 (worst slack +35)
+     - 0
+     - none
+     - -7
+     - 478,760
+     - 48,503 in the units
+     - 484
 
 The fifth run timed the RTL with the line buffers in RAM, each line buffer one RAM with a per-bit
 write mask that selected the beat. The beat flop then drove the write mask of every macro column:
@@ -363,16 +371,19 @@ each unit (416, in ``awl_data`` and ``awl_tagpipe``), so the table leaves macros
 since. The worst hold slack is -7 ps before clock tree synthesis and hold repair, as in every run since
 the fifth. Timing is with an ideal clock, and the full slice has not been placed or routed.
 
-The tenth and eleventh runs time the RTL of this release, with the R input stage of ``awl_axi``
-and the gates that hold every port handshake low from the first cycle of a reset. In the tenth
-run, with the reset input at 1,040 ps, the 38 failing endpoints were the gated outputs: the APB
-outputs by up to 284 ps and four AXI outputs by 33 to 46 ps. The reset reached the gates through
-five buffers of the synthesized tree (287 ps), and 1,040 ps of reset plus the 800 ps or 1,040 ps
-output budget leave 243 ps or 3 ps for them. That budget counted the reset's buffer tree twice,
-once in the port delay and once in the netlist, so the SDC now gives the reset the 600 ps of the
-mesh inputs (section "Constraints"). The eleventh run, on the same RTL with that SDC, has no
-failing endpoint at either corner, and the cells and flops are those of the tenth. The worst path
-per unit:
+The tenth and eleventh runs timed the RTL with the R input stage of ``awl_axi`` and the gates
+that hold every port handshake low from the first cycle of a reset. In the tenth run, with the
+reset input at 1,040 ps, the 38 failing endpoints were the gated outputs: the APB outputs by up to
+284 ps and four AXI outputs by 33 to 46 ps. The reset reached the gates through five buffers of
+the synthesized tree (287 ps), and 1,040 ps of reset plus the 800 ps or 1,040 ps output budget
+leave 243 ps or 3 ps for them. That budget counted the reset's buffer tree twice, once in the port
+delay and once in the netlist, so the SDC now gives the reset the 600 ps of the mesh inputs
+(section "Constraints"). The eleventh run, on the same RTL with that SDC, had no failing endpoint
+at either corner (worst +101 ps, in ``awl_ingress``).
+
+The twelfth run times the RTL of this release, in which ``awl_axi`` gives read IDs in rotation and
+keeps whole tracker numbers per ID, and each tracker of ``awl_mshr`` keeps the read ID of its
+fill. It has no failing endpoint at either corner. The worst path per unit:
 
 .. list-table::
    :header-rows: 1
@@ -382,44 +393,47 @@ per unit:
      - Flops
      - Path
    * - ``awl_axi``
-     - 574
-     - 2,245
+     - 569
+     - 2,509
      - ``i_axi_rid`` to a read ID tracker FIFO count
    * - ``awl_cfg``
-     - 317
+     - 268
      - 918
-     - ``i_apb_paddr`` to ``o_apb_prdata`` of the unit
+     - ``i_apb_paddr`` to the table write strobe
    * - ``awl_data``
-     - 213
+     - 251
      - 18,519
-     - a bank queue count to the slot release
+     - the load flag of a bank to the slot release
    * - ``awl_ingress``
-     - 101
+     - 35
      - 7,125
-     - ``i_creq_opcode`` to the answer flag of an entry
+     - ``i_creq_opcode`` to the state of an entry
    * - ``awl_mshr``
-     - 104
-     - 6,299
+     - 320
+     - 6,559
      - tracker state to the write mask of the reader RAM
    * - ``awl_part``
-     - 571
+     - 634
      - 2,240
      - tracker state to the occupancy counters
    * - ``awl_stash``
-     - 744
+     - 678
      - 2,327
      - the slot release of ``awl_data`` to the hint queue
    * - ``awl_tagpipe``
-     - 212
+     - 341
      - 8,306
      - the P3 operation to the P4 row
    * - output ports
-     - 156
+     - 161
      -
      - ``i_rst_n`` through the reset gate to ``o_apb_prdata``
 
-The reset gates sit in ``awl_top``, so no unit layout contains them, and this run times the reset
-tree as synthesis built it, before placement (README, known issues).
+``awl_ingress`` did not change since the eleventh run. Its worst path ended at the answer flag of
+an entry there (+101 ps) and ends at the state of an entry here (+35 ps), from the same input, so
+the difference lies in how the synthesis mapped the logic of the whole slice. The reset gates sit
+in ``awl_top``, so no unit layout contains them, and this run times the reset tree as synthesis
+built it, before placement (README, known issues).
 
 Worst setup path ending in each unit in the second run:
 
