@@ -440,6 +440,13 @@ and was proved equivalent again, and the table records its new digest. In the la
 the step reused 5 rows, ran the other 25 with the statuses of the table, and took 1.6 minutes and
 11.2 CPU minutes.
 
+The read ID rotation moved the lines of ``M23`` and ``M24`` again, and those of ``M07`` and ``M10``
+in ``rtl/awl_mshr_trk.sv``, whose text did not change. ``M23`` and ``M24`` were run on the new
+source with their baselines (``JOBS=3 python3 scripts/mutants.py run --rows M23 M24``), in 35.8
+minutes and 56.0 CPU minutes beside two layouts: ``M24`` was killed by ``axi_errors``, and ``M23``
+passed its tests and was proved equivalent again (2,705 CPU seconds with its tests), and the table
+records its new digest. ``M07`` and ``M10`` were not run alone; they run in ``make mutants``.
+
 Table
 =====
 
