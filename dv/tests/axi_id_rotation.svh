@@ -225,9 +225,13 @@ task automatic rot_reset(input int unsigned base);
   u_mem.hold_ar = 1'b1;
   rot_send(base + 8, 3, 0, lines, ids);
   limit = cycle + 1000;
-  while (!axi_arvalid && cycle < limit) @(posedge clk);
+
+  // The last AR handshake of the run above is still on the port at the edge where the run ends,
+  // so an AR counts as waiting only with ARREADY low. That also keeps the sample clear of the AR
+  // log's update at the same edge.
+  while (!(axi_arvalid && !axi_arready) && cycle < limit) @(posedge clk);
   next = rot_ar_ids.size() % ROT_IDS;
-  tb_check(axi_arvalid && int'(axi_arid) == next, $sformatf(
+  tb_check(axi_arvalid && !axi_arready && int'(axi_arid) == next, $sformatf(
            "reset: AR waiting with ARID %0d, expected %0d", axi_arid, next));
   tb_check(next != 0 && u_mem.reads_in_flight() > 0, $sformatf(
            "reset: rotation at ID %0d with %0d reads in flight, the case needs neither 0",
