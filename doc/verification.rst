@@ -460,6 +460,15 @@ Tests
        SLVERR on ``e0`` alone (``e`` reads ERR with zero data, ``k`` and ``j`` read OK); every read
        ID in use with first beats ahead of second beats. Every read returns its own line, and
        ``RREADY`` falls only in the cycle after a beat was taken
+   * - ``axi_id_rotation``
+     - full, small
+     - ``ARID`` of every AR against the AR count since reset across two wraps. The memory holds
+       the bursts of one ID, and the AR stream must stop at the AR that would pass that ID's limit
+       of reads while the other IDs are answered, and go on after the first held burst's last beat.
+       A wrap with SLVERR on every third burst and bursts answered out of order (the read error
+       count must follow). A reset with reads in flight and an AR waiting with ``ARREADY`` low,
+       after which the rotation starts again at ID 0. Every read returns its line, or ERR with
+       zero data
    * - ``reset_partial``
      - full, small
      - a reset cut into each kind of transfer: a core write and a stash whose beat 1 is offered in
@@ -544,7 +553,9 @@ Tests
        streams are slice 26 from line 0x213c82da, slice 11 from line 0x24bb760f, slices 22 and 13
        (to which those two lines hash) from the same lines, slice 2 from line 0x3219ed14e6, the
        testbench slice 9 from line 0x4000000, and four other slices with starts drawn from the
-       seed. Every stream is printed with its rate, and the minimum and mean at the end
+       seed. Every stream is printed with its rate, and the minimum and mean at the end. On the
+       RTL before the read ID rotation, slices 26, 11 and 2 gave 0.333, 0.399 and 0.333 lines
+       per cycle
    * - ``perf_isolation``
      - full
      - partition B with ways 0 to 3 and 6,144 lines (384 KiB, 3 per set) and 16 reads
