@@ -718,13 +718,14 @@ routed database, and ``syn/pnr_report.tcl`` now leaves decaps out with taps and 
      - passed
      - not recorded
    * - ``awl_axi``
-     - 11,904
+     - 13,166
      - 0
      - 0
-     - 383 / 33
-     - 671 / 26
+     - 296 / 42
+     - 790 / 32
      - passed
-     - about 25 minutes with three threads, beside a full-size synthesis and the netlist checks
+     - 84 minutes with three threads, of which detailed routing 62, beside a full-size synthesis,
+       the netlist checks, the ``awl_mshr`` layout and test builds
    * - ``awl_stash``
      -
      -
@@ -842,13 +843,13 @@ stopped in its fourth pass. Each of the three was laid out while other jobs ran,
 scheduling group was given a higher priority a layout got about one core of the four it asked
 for.
 
-``awl_axi`` was laid out again with the R input stage (``make pnr-awl_axi``). Its two slots of beat
-data took the unit from 9,123 to 11,904 cells. Its worst setup path
-is now 383 ps at WC, where the earlier layout had 80 ps on the path into the per-ID accept bits
-that fed ``RREADY``. This layout ran with the earlier reset budget of 1,040 ps, which is stricter
-for setup than the present 600 ps and gives the same hold check, since the minimum input delay
-did not change. The other units were laid out before the R stage and the reset gates. Their RTL
-did not change, and the gates sit in ``awl_top``, which no unit layout contains.
+``awl_axi`` was laid out again with the read IDs in rotation (``make pnr-awl_axi``), with the
+SDC of this release. The whole tracker numbers in its read ID FIFOs and the ID counter took it from
+11,904 to 13,166 cells after layout (12,438 from synthesis). Its worst setup path is 296 ps at WC,
+and detailed routing converged in five passes (2,963, 285, 123, 5, then 0 violations). The layout before, with the R input stage and
+the earlier reset budget, had 383 ps at WC and 671 ps at BC. The units other than ``awl_axi`` and
+``awl_mshr`` were laid out before the R stage and the reset gates. Their RTL did not change, and
+the gates sit in ``awl_top``, which no unit layout contains.
 
 Earlier runs laid out ``awl_data_fill`` and ``awl_data_store`` two at a time with three
 threads each, beside a full-size synthesis, the netlist checks, a CI run and test builds. Both
