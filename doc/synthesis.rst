@@ -843,13 +843,13 @@ stopped in its fourth pass. Each of the three was laid out while other jobs ran,
 scheduling group was given a higher priority a layout got about one core of the four it asked
 for.
 
-``awl_axi`` was laid out again with the read IDs in rotation (``make pnr-awl_axi``), with the
-SDC of this release. The whole tracker numbers in its read ID FIFOs and the ID counter took it from
+``awl_axi`` was laid out again with the read IDs in rotation (``make pnr-awl_axi``), with the SDC
+of this release. The whole tracker numbers in its read ID FIFOs and the ID counter took it from
 11,904 to 13,166 cells after layout (12,438 from synthesis). Its worst setup path is 296 ps at WC,
-and detailed routing converged in five passes (2,963, 285, 123, 5, then 0 violations). The layout before, with the R input stage and
-the earlier reset budget, had 383 ps at WC and 671 ps at BC. The units other than ``awl_axi`` and
-``awl_mshr`` were laid out before the R stage and the reset gates. Their RTL did not change, and
-the gates sit in ``awl_top``, which no unit layout contains.
+and detailed routing converged in five passes (2,963, 285, 123, 5, then 0 violations). The layout
+before, with the R input stage and the earlier reset budget, had 383 ps at WC and 671 ps at BC. The
+units other than ``awl_axi`` and ``awl_mshr`` were laid out before the R stage and the reset gates.
+Their RTL did not change, and the gates sit in ``awl_top``, which no unit layout contains.
 
 Earlier runs laid out ``awl_data_fill`` and ``awl_data_store`` two at a time with three
 threads each, beside a full-size synthesis, the netlist checks, a CI run and test builds. Both
