@@ -951,12 +951,17 @@ delays and events.
 Figures
 -------
 
-``make netlist-check`` on the RTL of this release, with the R input stage of ``awl_axi`` and the
-reset gates of the port handshakes, synthesized the 256-set slice to 352,375 cells and printed
-PASS for all three checks, beside a full-size synthesis, a layout and test runs on 8 cores. All
-72 cell types of the netlist gave the same outputs on both sets of cell models. The first figures
-column is that run. The second is the run on the RTL before those two changes (349,602 cells, load
-average 10 to 24), which also passed all three checks.
+``make netlist-check`` on the RTL of this release, with read IDs in rotation, synthesized the
+256-set slice to 354,399 cells, and all 75 cell types of the netlist gave the same outputs on both
+sets of cell models. That run took its testbench from the same tree, in which the reference model
+still checked ``ARID`` against the tracker number mod 16, so ``smoke_paths`` on the netlist failed
+on that check alone (15 ARs, each with the ID of the rotation) and the start from X passed. We then
+ran ``dv/netlist/run.sh`` on the same netlist from the tree of this release, whose model checks the
+rotation, and it printed PASS for all three checks, beside the ``awl_mshr`` layout and test runs on
+8 cores. The RTL of the two trees differs only in assertions and comments. The first figures
+column is that run. The second is the run on the RTL before the R input stage and the reset gates
+(349,602 cells, load average 10 to 24), which also passed all three checks. The run in between,
+with the R stage and the gates (352,375 cells), passed as well.
 
 .. list-table::
    :header-rows: 1
@@ -968,19 +973,19 @@ average 10 to 24), which also passed all three checks.
      - under 1 minute
      - under 1 minute
    * - Verilator front end
-     - 265 s, 2,957 MB
+     - 350 s, 2,988 MB
      - 412 s, 2,882 MB
    * - C++ compile at ``-O0``
-     - 307 s, 1,618 MB
+     - 323 s, 1,620 MB
      - 716 s, 1,112 MB per compiler
    * - ``smoke_paths``, seed 1
-     - 12 s, 34 MB
+     - 33 s, 35 MB
      - 38 s, 33 MB
    * - Start from X, Icarus build
-     - 45 s, 3,676 MB
+     - 73 s, 3,717 MB
      - 107 s, 3,668 MB
    * - Start from X, run
-     - 31 s, 1,272 MB
+     - 67 s, 1,287 MB
      - 91 s, 1,269 MB
 
 An earlier netlist with the tracker payload still in flops (409,802 cells) was the first run of
