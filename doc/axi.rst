@@ -236,5 +236,9 @@ format. With ``COVERAGE=0`` and a reference model that checks ``ARID`` against t
 ``smoke_paths``, ``corner_r_stage``, ``corner_fill_interleave``, ``axi_errors``,
 ``axi_comb_paths``, ``reset_mid_traffic`` and ``perf_stream_miss`` passed at the sizes that
 ``dv/tests/list.txt`` gives them. ``perf_stream_miss`` measured 0.500 lines per cycle on AXI R over
-20,000 cycles. The other tests of the suite, ``make elab``, ``make formal`` and the mutants were not
-run for this change.
+20,000 cycles. On the merged slice, with the tracker keeping its fill buffer, every test of the
+list at the small and ``one_credit`` sizes passed (68 runs, ``COVERAGE=0``), as did
+``axi_id_rotation``, ``smoke_paths``, ``reset_mid_traffic``, ``corner_fill_interleave``,
+``corner_r_stage``, ``trk_commit_load`` and the four performance tests at full size. ``perf_stream_slices`` gave 0.500 lines per cycle in each of its ten streams. ``make
+formal`` gave every task its expected result, ``M24`` was killed and ``M23`` proved equivalent
+again (mutation note), and ``make pnr-awl_axi`` passed (synthesis note, section "Unit layouts").
