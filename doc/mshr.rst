@@ -567,7 +567,10 @@ stopped every run, and with that assertion removed the fill command check of the
 six of the seven tests, all but ``forward_hold``, which sends no fill. The mutant rows ``M07`` and
 ``M10`` point at their new lines and were not run again, since their text is unchanged. The other
 top-level tests, ``make elab``, the ``wb`` and ``progress`` tasks and ``make synth`` were not run on
-this RTL.
+that tree. On the merged slice, where ``awl_axi`` gives read IDs in rotation, every test of the list
+at the small and ``one_credit`` sizes passed, with the full-size runs that the memory port notes
+name, ``make formal`` gave every task its expected result, and the twelfth ``make synth`` met
+timing (synthesis note).
 
 On the RTL with the field load of section "Commit field loads", ``make lint`` and ``make elab``
 passed, the formal
