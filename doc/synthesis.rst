@@ -751,19 +751,28 @@ routed database, and ``syn/pnr_report.tcl`` now leaves decaps out with taps and 
      - first run stopped in clock tree synthesis (DPL-0036), second stopped in detailed routing,
        third killed by the out-of-memory handler in detailed routing at 13.9 GB
      - about 2 hours up to detailed routing
-   * - ``awl_mshr``
+   * - ``awl_mshr``, third run, die at 30%
+     - 45,997
+     - 0
+     - 0
+     - 84 / 56
+     - 763 / 21
+     - passed, after eight detailed routing passes (16,519, 2,859, 2,359, 91, 5, 3, 3, then 0
+       violations)
+     - 3 hours 25 minutes from synthesis with four threads, of which detailed routing 2 hours 8
+       minutes at a peak of 17.8 GB, beside a full-size synthesis, the ``awl_axi`` layout, the
+       netlist checks, test runs and a CI run
+   * - ``awl_mshr``, first two runs, die at 40%
      -
      -
      - 3,796 at 30% of the first detailed routing pass of the first run, 18,252 after the first
        pass of the second run, 3,852 after the second and 3,141 after the third
      - +150.9 setup after clock tree synthesis, +84.6 after global routing (first run)
      -
-     - first run stopped in detailed routing at 11.1 GB to free memory. Second run, with six
-       threads for detailed routing, stopped in its fourth pass at a peak of 16.6 GB, because the
-       router was taking off about a fifth of the violations per pass
+     - first run stopped in detailed routing at 11.1 GB to free memory, second stopped in its
+       fourth pass at a peak of 16.6 GB
      - first run 2.5 hours up to that point on a loaded machine, second run 1.5 hours to the end of
-       global routing and 97 minutes in detailed routing, 45 of them at low priority beside a CI
-       run
+       global routing and 97 minutes in detailed routing
    * - ``awl_tagpipe``
      -
      -

@@ -1550,6 +1550,13 @@ These are the runs that this note records, oldest first:
   ``reset_partial``, the stalled-memory phase of ``reset_mid_traffic``, the read burst and pool
   check of ``random_traffic`` and the reset checks of every cycle with ``i_rst_n`` low.
 
+- The last CI run (clean clone, empty HOME, ``JOBS=3`` on the 8-core machine beside the
+  ``awl_mshr`` layout), on the RTL with read IDs in rotation and the fill buffer kept per tracker,
+  passed in 49 minutes and about 140 CPU minutes: 240 passed and none failed, the mutants ran with
+  ``M23`` and ``M24`` at their new lines (3 equivalent, 25 killed, 2 waived), the proofs passed,
+  and coverage was 98.9% of lines and of branches. It was the first CI run of
+  ``perf_stream_slices``, ``axi_id_rotation`` and the read ID check of the reference model.
+
 ``dv/tests/known_issues.txt`` lists no run.
 
 In a copy of ``quota_set_limit`` that put A in way-mask mode instead of quota mode, each of its
