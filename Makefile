@@ -137,12 +137,26 @@ synth:
 # awl_data is laid out by its sub-modules, one bank standing for the four.
 PNR_DATA_MODULES := awl_data_bank awl_data_fill awl_data_store awl_data_rsp
 PNR_UNITS ?= awl_cfg awl_axi awl_stash awl_part awl_tagpipe awl_mshr awl_ingress $(PNR_DATA_MODULES)
-PNR_CORES ?= 2
+PNR_CORES ?= $(shell nproc)
 PNR_MAX_CELLS := 60000
 PNR_ARGS = DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(BUILD_DIR)/pnr/$*) \
 	AWL_SETS=256 AWL_TOP=$* NUM_CORES=$(PNR_CORES)
 
-pnr: $(addprefix pnr-,$(PNR_UNITS))
+# Every unit is laid out even after one fails, and the target fails at the end if any did.
+# Each unit writes its log to $(BUILD_DIR)/pnr/<unit>.log.
+pnr:
+	mkdir -p $(BUILD_DIR)/pnr
+	failed=""; \
+	for unit in $(PNR_UNITS); do \
+		if $(MAKE) pnr-$$unit > $(BUILD_DIR)/pnr/$$unit.log 2>&1; then \
+			echo "pnr: $$unit passed"; \
+		else \
+			echo "pnr: $$unit FAILED, see $(BUILD_DIR)/pnr/$$unit.log"; failed="$$failed $$unit"; \
+		fi; \
+		grep -E '^(cells|unrouted nets|router drc|corner|layout) ' $(BUILD_DIR)/pnr/$$unit.log \
+			| sed "s/^/pnr: $$unit: /" || true; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi
 
 pnr-synth-%:
 	mkdir -p $(BUILD_DIR)/pnr/$*

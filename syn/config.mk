@@ -72,6 +72,9 @@ AWL_UTILIZATION_awl_ingress = 25
 # At 40% the router left awl_mshr with 3,141 violations after three passes, so its die is sized
 # at 30% to give the router more room.
 AWL_UTILIZATION_awl_mshr = 30
+# At 40% awl_part left 3,199 violations at 80% of its second detailed routing pass, so it gets the
+# die of awl_mshr.
+AWL_UTILIZATION_awl_part = 30
 export CORE_UTILIZATION = $(or $(AWL_UTILIZATION_$(AWL_TOP)),40)
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.55
