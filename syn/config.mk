@@ -59,6 +59,14 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Hold is repaired to 20 ps. Repaired to 0 ps, awl_data_store ended at -1 ps at BC after routing,
 # on an input port to a RAM write data pin, since the extracted wires differ from the estimate.
 export HOLD_SLACK_MARGIN = 20
+# Setup is repaired with a margin where detailed routing took more than the repairs had left.
+# awl_stash went from +0.55 ps after global routing to negative slack at WC after routing,
+# awl_tagpipe had +1.2 ps after the repair of global routing, and awl_ingress -84 ps before its
+# first repair.
+AWL_SETUP_MARGIN_awl_stash = 50
+AWL_SETUP_MARGIN_awl_tagpipe = 30
+AWL_SETUP_MARGIN_awl_ingress = 30
+export SETUP_SLACK_MARGIN = $(or $(AWL_SETUP_MARGIN_$(AWL_TOP)),0)
 
 # FLOORPLAN AND PLACEMENT
 # awl_data_rsp has about one port per cell, so its die is sized for its pins.
@@ -72,9 +80,11 @@ AWL_UTILIZATION_awl_ingress = 25
 # At 40% the router left awl_mshr with 3,141 violations after three passes, so its die is sized
 # at 30% to give the router more room.
 AWL_UTILIZATION_awl_mshr = 30
-# At 40% awl_part left 3,199 violations at 80% of its second detailed routing pass, so it gets the
-# die of awl_mshr.
+# At 40% awl_part left 3,199 violations at 80% of its second detailed routing pass, and
+# awl_tagpipe spent 1.5 hours in overflow iterations of global routing, so both get the die of
+# awl_mshr.
 AWL_UTILIZATION_awl_part = 30
+AWL_UTILIZATION_awl_tagpipe = 30
 export CORE_UTILIZATION = $(or $(AWL_UTILIZATION_$(AWL_TOP)),40)
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.55
