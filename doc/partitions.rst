@@ -74,21 +74,32 @@ Hint queue
 A hint is recorded when a commit has ``valid`` set, ``ret`` clear, class ``CLS_ST``, ``op.hint``
 and ``llc_written``. The core and line wait in a pending register of the commit's ST slot (16
 slots) until ``awl_data`` releases that slot, which happens once the stash data is in the bank.
-Only then does the hint move to the queue:
+The release cycle only copies the hint into a stage register (``stage_r``). In the next cycle the
+hint is applied to the queue as it stood in the release cycle:
 
-#. If an equal hint (same line and core) is queued, the new one is merged and nothing is added.
-#. Otherwise, if 32 hints are queued, it is dropped and ``o_hint_drop`` pulses one cycle later.
-#. Otherwise it is appended.
+#. If an equal hint (same line and core) was queued, the new one is merged and nothing is added.
+#. Otherwise, if 32 hints were queued, it is dropped and ``o_hint_drop`` pulses one cycle later.
+#. Otherwise it is appended, and it can be sent from the following cycle.
 
 A release of an ST slot with no pending hint (write-through, partial miss or stash mode without
 hints) does nothing.
 
 The queue is 32 flop entries with entry 0 at the head, so ``o_hint_core`` and ``o_hint_line`` come
 straight from flops. A pop shifts the entries down by one. All valid entries are compared with the
-new hint in parallel. Two cases at the edges of the queue are decided as follows:
+staged hint in parallel. Two cases at the edges of the queue are decided as follows:
 
-- a hint equal to the head that is leaving in the same cycle is merged into it and not queued;
-- a hint that finds 32 entries is dropped even if the head leaves in the same cycle.
+- a hint equal to the head that left in its release cycle is merged into it and not queued;
+- a hint that found 32 entries in its release cycle is dropped even if the head left in that cycle.
+
+The stage keeps the line match off the ``i_slot_release_slot`` port. With the 600 ps input budget
+of a unit laid out alone, the slot decode, the 32 compares and the tail write did not fit in one
+cycle. The queue of the release cycle is rebuilt from flops in the stage cycle. It holds the
+entries now queued plus the head that left in the release cycle, which is kept in ``popped_r``,
+and its count is ``count_r`` plus one when the head left. A decision in the stage cycle is
+therefore the one a decision in the release cycle would give, and only the hint itself comes one
+cycle later. A hint released one cycle earlier has been appended by then, so equal hints from
+consecutive releases are merged. The slot is free again in the cycle after its release, because
+the stage holds its own copy of the hint. A reset clears the stage and drops the hint in it.
 
 The hint channel has no path back into the pipeline or the slot releases, so a stalled hint
 receiver only fills the queue and causes drops.
@@ -110,7 +121,13 @@ Assertions
    * - ``p_release_after_record``
      - a slot is not released in the cycle its hint is recorded
    * - ``p_count_bounded``, ``p_queue_unique``
-     - at most 32 hints queued, and no two equal
+     - at most 32 hints queued, counting a head that left in the cycle before, and no two equal
+   * - ``p_popped_unique``
+     - a head that left in the cycle before is not still queued
+   * - ``p_merge_one_entry``
+     - a staged hint matches at most one entry or the head that left
+   * - ``p_stage_load``, ``p_stage_idle``
+     - the stage holds the hint of a release in the next cycle, and is empty otherwise
    * - ``p_hint_stable``
      - the hint is held while valid and not ready
 
@@ -122,7 +139,7 @@ and no failed ``check``. A throwaway testbench ran 30,000 cycles of random commi
 slot releases and hint backpressure against a behavioural model of the counters, the one-cycle
 flags, the quota answer and the hint queue, with every assertion enabled. It saw merges and drops,
 and no mismatch. That testbench is not in the repository, so these runs cannot be repeated from
-it.
+it. The hint stage was added later, and the throwaway testbench was not run on it.
 
 Neither unit has a testbench of its own. The register unit testbench (register map, section "Unit
 testbench") builds ``awl_part`` behind ``awl_cfg`` and checks table commits and occupancy reads.
@@ -158,7 +175,8 @@ slice is quiet with the same count.
    * - ``stash_hit_hints``
      - partial stash hits in every stash mode, stashes without a hint, and stash mode 3
    * - ``hint_queue_edge``
-     - a full hint queue with its head leaving in the cycle a new hint joins, equal and distinct
+     - a full hint queue with its head leaving in the release cycle of a new hint, equal and
+       distinct
    * - ``corner_stash_evict``
      - a stash to a line whose dirty eviction is in flight
    * - ``random_traffic`` (seeds 1 to 4), ``random_traffic_full`` (seeds 5 and 6)

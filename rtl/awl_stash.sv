@@ -40,6 +40,12 @@ module awl_stash
   logic                   move;
   hint_t                  moving;
 
+  // Hint staged on its way from a released slot to the queue
+  logic                   stage_valid_r;
+  hint_t                  stage_r;
+  logic                   popped_valid_r;  // head left in the release cycle
+  hint_t                  popped_r;
+
   // Queue, head at entry 0
   hint_t [HINT_DEPTH-1:0] queue_r;
   hint_t [HINT_DEPTH-1:0] queue_nxt;
@@ -47,6 +53,7 @@ module awl_stash
   logic  [   COUNT_W-1:0] count_nxt;
   logic  [     IDX_W-1:0] tail;
   logic  [HINT_DEPTH-1:0] match;
+  logic                   popped_match;
   logic                   merge;
   logic                   full;
   logic                   enqueue;
@@ -88,20 +95,45 @@ module awl_stash
     end
   end
 
-  // MERGE OR DROP
-  for (genvar i = 0; i < HINT_DEPTH; i++) begin : g_match
-    assign match[i] = (COUNT_W'(i) < count_r) && (queue_r[i] == moving);
+  // STAGE
+  // The release cycle only reads the pending hint, to keep the line match off the slot port. The
+  // next cycle decides against the queue of the release cycle, the entries now queued plus the
+  // head that left in that cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_valid_r  <= 1'b0;
+      popped_valid_r <= 1'b0;
+    end else begin
+      stage_valid_r  <= move;
+      popped_valid_r <= pop;
+    end
   end
 
-  // A hint that finds the queue full is dropped even when the head leaves in the same cycle.
-  assign merge   = |match;
-  assign full    = (count_r == FULL_COUNT);
-  assign pop     = o_hint_valid && i_hint_ready;
-  assign enqueue = move && !merge && !full;
-  assign drop    = move && !merge && full;
+  always_ff @(posedge i_clk) begin
+    if (move) begin
+      stage_r <= moving;
+    end
+    if (pop) begin
+      popped_r <= queue_r[0];
+    end
+  end
+
+  // MERGE OR DROP
+  for (genvar i = 0; i < HINT_DEPTH; i++) begin : g_match
+    assign match[i] = (COUNT_W'(i) < count_r) && (queue_r[i] == stage_r);
+  end
+
+  assign popped_match = popped_valid_r && (popped_r == stage_r);
+
+  // A hint that found the queue full is dropped even when the head left in the release cycle.
+  assign merge = (|match) || popped_match;
+  assign full = (count_r == FULL_COUNT) || (popped_valid_r && (count_r == FULL_COUNT - 1'b1));
+  assign pop = o_hint_valid && i_hint_ready;
+  assign enqueue = stage_valid_r && !merge && !full;
+  assign drop = stage_valid_r && !merge && full;
 
   // QUEUE
-  assign tail    = pop ? count_r[IDX_W-1:0] - 1'b1 : count_r[IDX_W-1:0];
+  assign tail = pop ? count_r[IDX_W-1:0] - 1'b1 : count_r[IDX_W-1:0];
 
   always_comb begin
     queue_nxt = queue_r;
@@ -111,7 +143,7 @@ module awl_stash
       end
     end
     if (enqueue) begin
-      queue_nxt[tail] = moving;
+      queue_nxt[tail] = stage_r;
     end
   end
 
@@ -156,6 +188,15 @@ module awl_stash
     return unique_hints;
   endfunction
 
+  function automatic logic queued(input hint_t [HINT_DEPTH-1:0] queue,
+                                  input logic [COUNT_W-1:0] count, input hint_t hint);
+    logic found = 1'b0;
+    for (int i = 0; i < HINT_DEPTH; i++) begin
+      if (COUNT_W'(i) < count) found |= (queue[i] == hint);
+    end
+    return found;
+  endfunction
+
   property p_pending_not_overwritten;
     @(posedge i_clk) disable iff (!i_rst_n) record |-> !pend_valid_r[i_commit.op.slot];
   endproperty
@@ -170,7 +211,8 @@ module awl_stash
   else $error("awl_stash: slot released in the cycle of its hint commit");
 
   property p_count_bounded;
-    @(posedge i_clk) disable iff (!i_rst_n) count_r <= FULL_COUNT;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (COUNT_W + 1)'(count_r) + (COUNT_W + 1)'(popped_valid_r) <= (COUNT_W + 1)'(FULL_COUNT);
   endproperty
   assert property (p_count_bounded)
   else $error("awl_stash: hint queue count out of range");
@@ -182,6 +224,28 @@ module awl_stash
   endproperty
   assert property (p_queue_unique)
   else $error("awl_stash: equal hints queued twice");
+
+  property p_popped_unique;
+    @(posedge i_clk) disable iff (!i_rst_n) popped_valid_r |-> !queued(
+        queue_r, count_r, popped_r
+    );
+  endproperty
+  assert property (p_popped_unique)
+  else $error("awl_stash: head that left is still queued");
+
+  property p_stage_load;
+    @(posedge i_clk) disable iff (!i_rst_n) move |=> (stage_valid_r && (stage_r == $past(
+        moving
+    )));
+  endproperty
+  assert property (p_stage_load)
+  else $error("awl_stash: released hint not staged");
+
+  property p_stage_idle;
+    @(posedge i_clk) disable iff (!i_rst_n) !move |=> !stage_valid_r;
+  endproperty
+  assert property (p_stage_idle)
+  else $error("awl_stash: hint staged without a release");
 
   property p_hint_stable;
     @(posedge i_clk) disable iff (!i_rst_n)
@@ -197,7 +261,7 @@ module awl_stash
 
   property p_merge_one_entry;
     @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-        match
+        {popped_match, match}
     );
   endproperty
   assert property (p_merge_one_entry)
