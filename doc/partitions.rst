@@ -139,7 +139,7 @@ and no failed ``check``. A throwaway testbench ran 30,000 cycles of random commi
 slot releases and hint backpressure against a behavioural model of the counters, the one-cycle
 flags, the quota answer and the hint queue, with every assertion enabled. It saw merges and drops,
 and no mismatch. That testbench is not in the repository, so these runs cannot be repeated from
-it. The hint stage was added later, and the throwaway testbench was not run on it.
+it. The hint stage was not part of those runs.
 
 Neither unit has a testbench of its own. The register unit testbench (register map, section "Unit
 testbench") builds ``awl_part`` behind ``awl_cfg`` and checks table commits and occupancy reads.

@@ -60,9 +60,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # on an input port to a RAM write data pin, since the extracted wires differ from the estimate.
 export HOLD_SLACK_MARGIN = 20
 # Setup is repaired with a margin where detailed routing took more than the repairs had left.
-# awl_stash went from +0.55 ps after global routing to negative slack at WC after routing,
-# awl_tagpipe had +1.2 ps after the repair of global routing, and awl_ingress -84 ps before its
-# first repair.
+# Before its hint stage, awl_stash went from +0.55 ps after global routing to negative slack at WC
+# after routing. awl_tagpipe had +1.2 ps after the repair of global routing, and awl_ingress
+# -84 ps before its first repair.
 AWL_SETUP_MARGIN_awl_stash = 50
 AWL_SETUP_MARGIN_awl_tagpipe = 30
 AWL_SETUP_MARGIN_awl_ingress = 30
