@@ -140,7 +140,17 @@ PNR_UNITS ?= awl_cfg awl_axi awl_stash awl_part awl_tagpipe awl_mshr awl_ingress
 PNR_CORES ?= $(shell nproc)
 PNR_MAX_CELLS := 60000
 PNR_ARGS = DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(BUILD_DIR)/pnr/$*) \
-	AWL_SETS=256 AWL_TOP=$* NUM_CORES=$(PNR_CORES)
+	AWL_SETS=256 AWL_TOP=$*
+
+# Detailed routing needs memory in proportion to its threads, most on the largest dies. With two
+# threads, awl_data_bank and awl_tagpipe passed 11 GB within the first tenth of the first pass, and
+# awl_mshr peaked at 17.8 GB with four. These caps keep each unit within a 24 GB machine.
+PNR_ROUTE_CORES_MAX = 4
+PNR_ROUTE_CORES_awl_data_bank = 1
+PNR_ROUTE_CORES_awl_tagpipe = 1
+PNR_ROUTE_CORES_awl_ingress = 2
+pnr_route_cores = $(shell n=$(PNR_CORES); m=$(or $(PNR_ROUTE_CORES_$*),$(PNR_ROUTE_CORES_MAX)); \
+	echo $$(( n < m ? n : m )))
 
 # Every unit is laid out even after one fails, and the target fails at the end if any did.
 # Each unit writes its log to $(BUILD_DIR)/pnr/<unit>.log.
@@ -160,7 +170,7 @@ pnr:
 
 pnr-synth-%:
 	mkdir -p $(BUILD_DIR)/pnr/$*
-	$(MAKE) -C $(FLOW_HOME) $(PNR_ARGS) synth
+	$(MAKE) -C $(FLOW_HOME) $(PNR_ARGS) NUM_CORES=$(PNR_CORES) synth
 	awk -v limit=$(PNR_MAX_CELLS) '/ cells$$/ { found = 1; print "$*: " $$1 " cells"; \
 		if ($$1 > limit) { print "$*: over " limit " cells, lay it out by its sub-modules"; exit 1 } \
 		exit } END { if (!found) { print "$*: no cell count"; exit 1 } }' \
@@ -168,9 +178,10 @@ pnr-synth-%:
 
 pnr-%:
 	$(MAKE) pnr-synth-$*
-	$(MAKE) -C $(FLOW_HOME) $(PNR_ARGS) finish
-	$(MAKE) -C $(FLOW_HOME) $(PNR_ARGS) run RUN_SCRIPT=$(abspath syn/pnr_report.tcl) \
-		RUN_LOG_NAME_STEM=awl_pnr
+	$(MAKE) -C $(FLOW_HOME) $(PNR_ARGS) NUM_CORES=$(PNR_CORES) grt
+	$(MAKE) -C $(FLOW_HOME) $(PNR_ARGS) NUM_CORES=$(pnr_route_cores) finish
+	$(MAKE) -C $(FLOW_HOME) $(PNR_ARGS) NUM_CORES=$(PNR_CORES) run \
+		RUN_SCRIPT=$(abspath syn/pnr_report.tcl) RUN_LOG_NAME_STEM=awl_pnr
 
 # NETLIST CHECKS
 # The 256-set slice is synthesized with its unit boundaries kept, because the testbench reads the
