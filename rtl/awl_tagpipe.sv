@@ -304,7 +304,10 @@ module awl_tagpipe
   logic                                                     p3_at_max_r;
   logic                                                     p3_over_quota_r;
   logic       [      HIST-1:0]                              p3_eq_r;
+  logic       [      HIST-1:0]                              p3_newest_r;  // newest same-set entry
+  logic                                                     p3_none_r;  // no same-set entry
   logic       [      HIST-1:0]                              p2_eq;
+  logic       [      HIST-1:0]                              p2_newest;
 
   // FORWARDING WINDOW, INDEX 0 IS P4
   logic       [      HIST-2:0]                              win_valid_r;
@@ -342,13 +345,26 @@ module awl_tagpipe
     assign p2_eq[k] = win_valid_r[k-1] && (win_set_r[k-1] == p2_set_r);
   end
 
+  always_comb begin
+    p2_newest = '0;
+    for (int k = HIST - 1; k >= 0; k--) begin
+      if (p2_eq[k]) begin
+        p2_newest = HIST'(1) << k;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      p3_valid_r <= 1'b0;
-      p3_eq_r    <= '0;
+      p3_valid_r  <= 1'b0;
+      p3_eq_r     <= '0;
+      p3_newest_r <= '0;
+      p3_none_r   <= 1'b1;
     end else begin
-      p3_valid_r <= p2_valid_r;
-      p3_eq_r    <= p2_valid_r ? p2_eq : '0;
+      p3_valid_r  <= p2_valid_r;
+      p3_eq_r     <= p2_valid_r ? p2_eq : '0;
+      p3_newest_r <= p2_valid_r ? p2_newest : '0;
+      p3_none_r   <= !p2_valid_r || (p2_eq == '0);
     end
   end
 
@@ -472,6 +488,8 @@ module awl_tagpipe
       .i_wb_partial    (p3_wb_partial_r),
       .i_held          (p3_held_r),
       .i_win_sel       (p3_eq_r),
+      .i_win_newest    (p3_newest_r),
+      .i_win_none      (p3_none_r),
       .i_win_state     (win_state),
       .i_win_tag_set   (win_tag_set_r),
       .i_win_tag_way   (win_tag_way_r),
@@ -595,29 +613,41 @@ module awl_tagpipe
   // COMMIT
   // A merge or forward found sealed or freed in P4 goes back for an immediate replay. Such an
   // operation never changes its row, so the operations behind it forwarded nothing from it.
-  logic    replay_p4;
-  commit_t replayed;
+  // The tracker and entry of the search are decoded in P3, because the free and sealed vectors
+  // arrive late in the cycle and reach every bit of the commit output.
+  logic [  TRACKERS-1:0] p4_merge_trk_r;  // one-hot of the tracker found by the search
+  logic [WB_ENTRIES-1:0] p4_fwd_wb_r;  // one-hot of the write-back entry found by the search
+  logic                  replay_p4;
 
-  assign replay_p4 = p4_valid_r && ((p4_commit_r.trk_merge && (i_trk_sealed[p4_commit_r.trk[$clog2(
-      TRACKERS
-  )-1:0]] || i_trk_free[p4_commit_r.trk[$clog2(
-      TRACKERS
-  )-1:0]])) || (p4_commit_r.wb_fwd && i_wb_free[p4_commit_r.wb_ref[$clog2(
-      WB_ENTRIES
-  )-1:0]]));
-
-  always_comb begin
-    replayed        = '0;
-    replayed.valid  = 1'b1;
-    replayed.ret    = 1'b1;
-    replayed.reason = RET_REPLAY;
-    replayed.op     = p4_commit_r.op;
+  always_ff @(posedge i_clk) begin
+    p4_merge_trk_r <= TRACKERS'(1) << p3_trk_idx_r[$clog2(TRACKERS)-1:0];
+    p4_fwd_wb_r    <= WB_ENTRIES'(1) << p3_wb_idx_r[$clog2(WB_ENTRIES)-1:0];
   end
 
+  assign replay_p4 = p4_valid_r &&
+      ((p4_commit_r.trk_merge && ((p4_merge_trk_r & (i_trk_sealed | i_trk_free)) != '0)) ||
+       (p4_commit_r.wb_fwd && ((p4_fwd_wb_r & i_wb_free) != '0)));
+
+  // A merge or forward commit sets no fields but these, so clearing them leaves the record of a
+  // replay with its operation alone. The late replay decision then reaches fewer output bits.
   always_comb begin
     o_commit = '0;
     if (p4_valid_r) begin
-      o_commit = replay_p4 ? replayed : p4_commit_r;
+      o_commit = p4_commit_r;
+      if (replay_p4) begin
+        o_commit.ret         = 1'b1;
+        o_commit.reason      = RET_REPLAY;
+        o_commit.set         = '0;
+        o_commit.way         = '0;
+        o_commit.trk_merge   = 1'b0;
+        o_commit.trk         = '0;
+        o_commit.wb_kind     = wb_kind_e'(0);
+        o_commit.wb          = '0;
+        o_commit.wb_line     = '0;
+        o_commit.wb_fwd      = 1'b0;
+        o_commit.wb_ref      = '0;
+        o_commit.occ_dec_pid = '0;
+      end
     end
   end
 
@@ -732,6 +762,43 @@ module awl_tagpipe
       end
     end
   end
+
+  property p_newest_is_first_same_set;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (p3_newest_r == (p3_eq_r & ~(p3_eq_r - 1'b1))) && (p3_none_r == (p3_eq_r == '0));
+  endproperty
+  assert property (p_newest_is_first_same_set)
+  else $error("awl_tagpipe: newest window select disagrees with the set compares");
+
+  commit_t replayed;
+
+  always_comb begin
+    replayed        = '0;
+    replayed.valid  = 1'b1;
+    replayed.ret    = 1'b1;
+    replayed.reason = RET_REPLAY;
+    replayed.op     = p4_commit_r.op;
+  end
+
+  property p_replay_keeps_only_op;
+    @(posedge i_clk) disable iff (!i_rst_n) replay_p4 |-> (o_commit == replayed);
+  endproperty
+  assert property (p_replay_keeps_only_op)
+  else $error("awl_tagpipe: replayed commit keeps a field other than its operation");
+
+  property p_replay_select_is_search;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    p4_valid_r |->
+        (!p4_commit_r.trk_merge ||
+         (p4_merge_trk_r == (TRACKERS'(1) << p4_commit_r.trk[$clog2(
+        TRACKERS
+    )-1:0]))) &&
+        (!p4_commit_r.wb_fwd || (p4_fwd_wb_r == (WB_ENTRIES'(1) << p4_commit_r.wb_ref[$clog2(
+        WB_ENTRIES
+    )-1:0])));
+  endproperty
+  assert property (p_replay_select_is_search)
+  else $error("awl_tagpipe: replay select differs from the tracker or entry of the commit");
 
   property p_issue_after_init;
     @(posedge i_clk) disable iff (!i_rst_n) i_issue_valid |-> o_init_done;

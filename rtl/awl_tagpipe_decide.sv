@@ -41,6 +41,8 @@ module awl_tagpipe_decide
 
     // FORWARDING WINDOW, NEWEST FIRST
     input logic [HIST-1:0]                                          i_win_sel,
+    input logic [HIST-1:0]                                          i_win_newest,
+    input logic                                                     i_win_none,
     input logic [HIST-1:0][              WAYS-1:0][TAG_STATE_W-1:0] i_win_state,
     input logic [HIST-1:0]                                          i_win_tag_set,
     input logic [HIST-1:0][         WAY_IDX_W-1:0]                  i_win_tag_way,
@@ -146,6 +148,8 @@ module awl_tagpipe_decide
       .i_trk_idx       (i_trk_idx[$clog2(TRACKERS)-1:0]),
       .i_wb_idx        (i_wb_idx[$clog2(WB_ENTRIES)-1:0]),
       .i_win_sel       (i_win_sel),
+      .i_win_newest    (i_win_newest),
+      .i_win_none      (i_win_none),
       .i_win_state     (i_win_state),
       .i_win_tag_set   (i_win_tag_set),
       .i_win_tag_way   (i_win_tag_way),
@@ -184,6 +188,9 @@ module awl_tagpipe_decide
   logic [WAYS-1:0]      base;
   logic [WAYS-1:0]      cand;
   logic [WAYS-1:0][3:0] score;
+  logic [WAYS-1:0]      valid_vec;
+  logic [WAYS-1:0]      dirty_vec;
+  logic [WAYS-1:0]      target_vec;
   logic [     1:0]      mode_bits;
   logic                 quota;
 
@@ -200,6 +207,9 @@ module awl_tagpipe_decide
     assign allow[way] = (mode_bits == 2'd0) || i_way_mask[way];
     assign tier = bad[way] ? 2'd0 : fwd_tier[way];
     assign score[way] = {~tier, (tier == 2'd0) ? 2'd3 : fwd_row[way].rrpv};
+    assign valid_vec[way] = fwd_row[way].valid;
+    assign dirty_vec[way] = good[way] && fwd_row[way].dirty;
+    assign target_vec[way] = (i_op.way[WAY_W-1:0] == WAY_W'(way));
   end
 
   assign base = allow & ((quota && i_at_max) ? own : '1);
@@ -207,6 +217,7 @@ module awl_tagpipe_decide
 
   // VICTIM AND HIT WAY
   logic             victim_valid;
+  logic [ WAYS-1:0] victim_vec;
   logic [WAY_W-1:0] victim;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [      3:0] victim_score;  // only the RRPV bits set the aging step
@@ -220,11 +231,12 @@ module awl_tagpipe_decide
       .WAYS   (WAYS),
       .SCORE_W(4)
   ) u_pick (
-      .i_cand (cand),
-      .i_score(score),
-      .o_valid(victim_valid),
-      .o_way  (victim),
-      .o_score(victim_score)
+      .i_cand  (cand),
+      .i_score (score),
+      .o_valid (victim_valid),
+      .o_onehot(victim_vec),
+      .o_way   (victim),
+      .o_score (victim_score)
   );
 
   // The two-or-more flag is not needed for way vectors.
@@ -247,6 +259,23 @@ module awl_tagpipe_decide
       .o_index (bad_way)
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  // The row change is built from one-hot way selects, so that no way compares an index.
+  logic [WAYS-1:0] hit_vec_first;
+  logic [WAYS-1:0] bad_vec_first;
+
+  always_comb begin
+    logic hit_below;
+    logic bad_below;
+    hit_below = 1'b0;
+    bad_below = 1'b0;
+    for (int way = 0; way < WAYS; way++) begin
+      hit_vec_first[way] = hit_vec[way] && !hit_below;
+      bad_vec_first[way] = bad[way] && !bad_below;
+      hit_below = hit_below || hit_vec[way];
+      bad_below = bad_below || bad[way];
+    end
+  end
 
   // FREE TRACKER AND WRITE-BACK ENTRY
   logic                          trk_ok;
@@ -292,10 +321,9 @@ module awl_tagpipe_decide
   logic             drop_target;
   logic             need_trk;
   logic             need_wb;
-  logic [      2:0] need_bank;
-  logic             bank_short;
   logic             line_busy;
   logic             replay;
+  ret_e [      1:0] reason_if;  // for a clean and for a dirty victim
   ret_e             reason;
   logic             ret;
   logic             live;
@@ -330,7 +358,7 @@ module awl_tagpipe_decide
   assign alloc = rd_alloc || wr_alloc;
   assign set_full = alloc && !victim_valid;
 
-  assign victim_dirty = alloc && good[victim] && fwd_row[victim].dirty;
+  assign victim_dirty = alloc && |(victim_vec & dirty_vec);
 
   assign target = i_op.way[WAY_W-1:0];
   assign mt_held = held[target];
@@ -341,9 +369,6 @@ module awl_tagpipe_decide
 
   assign need_trk = rd_miss;
   assign need_wb = victim_dirty || wr_around || mt_wb;
-  assign need_bank = 3'(rd_hit) + 3'(wr_hit) + 3'(rd_fwd) + 3'(wr_alloc) + 3'(victim_dirty) +
-      3'(mt_wb);
-  assign bank_short = ({1'b0, need_bank} + 4'(i_p4_bank_cmds)) > 4'(i_bank_free);
 
   assign line_busy = (rd_trk && !i_trk_mergeable) || rd_wb_busy || wr_busy || mt_busy ||
       ((is_read || is_write) && line_in_wb);
@@ -353,19 +378,32 @@ module awl_tagpipe_decide
   // operation goes back for a replay.
   assign repair = bad_any;
 
-  always_comb begin
-    if (repair) reason = RET_REPLAY;
-    else if (line_busy) reason = RET_LINE_BUSY;
-    else if (replay) reason = RET_REPLAY;
-    else if (set_full) reason = RET_SET_FULL;
-    else if (need_trk && !trk_ok) reason = RET_TRK_FULL;
-    else if (need_wb && !wb_ok) reason = RET_WB_FULL;
-    else if (bank_short) reason = RET_BANK_FULL;
-    else reason = RET_NONE;
+  // The dirty bit of the victim is known only after the pick, so the outcome is formed for a clean
+  // and for a dirty victim, and the victim selects one of the two.
+  for (genvar dirty = 0; dirty < 2; dirty++) begin : g_reason
+    logic       wb_need;
+    logic [2:0] bank_need;
+    logic       bank_short;
+
+    assign wb_need = (dirty == 1) || wr_around || mt_wb;
+    assign bank_need = 3'(rd_hit) + 3'(wr_hit) + 3'(rd_fwd) + 3'(wr_alloc) + 3'(dirty) + 3'(mt_wb);
+    assign bank_short = ({1'b0, bank_need} + 4'(i_p4_bank_cmds)) > 4'(i_bank_free);
+
+    always_comb begin
+      if (repair) reason_if[dirty] = RET_REPLAY;
+      else if (line_busy) reason_if[dirty] = RET_LINE_BUSY;
+      else if (replay) reason_if[dirty] = RET_REPLAY;
+      else if (set_full) reason_if[dirty] = RET_SET_FULL;
+      else if (need_trk && !trk_ok) reason_if[dirty] = RET_TRK_FULL;
+      else if (wb_need && !wb_ok) reason_if[dirty] = RET_WB_FULL;
+      else if (bank_short) reason_if[dirty] = RET_BANK_FULL;
+      else reason_if[dirty] = RET_NONE;
+    end
   end
 
-  assign ret  = i_valid && (reason != RET_NONE);
-  assign live = i_valid && (reason == RET_NONE);
+  assign reason = victim_dirty ? reason_if[1] : reason_if[0];
+  assign ret = i_valid && (victim_dirty ? (reason_if[1] != RET_NONE) : (reason_if[0] != RET_NONE));
+  assign live = i_valid && (victim_dirty ? (reason_if[1] == RET_NONE) : (reason_if[0] == RET_NONE));
 
   // PARITY REPAIR
   logic repair_dec;
@@ -373,27 +411,31 @@ module awl_tagpipe_decide
   logic [WAY_W-1:0] dec_way;
 
   assign repair_dec = fwd_row[bad_way].valid && !fwd_perr_state[bad_way];
-  assign occ_dec = repair ? repair_dec : ((alloc && fwd_row[victim].valid) || drop_target);
+  assign occ_dec = repair ? repair_dec : ((alloc && |(victim_vec & valid_vec)) || drop_target);
   assign dec_way = repair ? bad_way : alloc ? victim : target;
 
   // NEW ROW
-  way_entry_t [ WAYS-1:0] new_row;
-  way_entry_t [ WAYS-1:0] built_row;
-  logic       [ WAYS-1:0] changed;
-  logic       [ WAYS-1:0] dropped;
-  logic       [      1:0] delta;
-  logic                   do_hit;
-  logic                   row_changed;
-  logic                   row_live;
-  logic                   inj_apply;
-  logic       [WAY_W-1:0] inj_way;
+  way_entry_t [WAYS-1:0] new_row;
+  way_entry_t [WAYS-1:0] built_row;
+  logic       [WAYS-1:0] changed;
+  logic       [WAYS-1:0] dropped;
+  logic       [     1:0] delta;
+  logic                  do_hit;
+  logic                  row_changed;
+  logic                  row_live;
+  logic                  inj_apply;
+  logic       [WAYS-1:0] inj_vec;
+  logic                  alloc_parity;
 
   assign do_hit = rd_hit || wr_hit;
-  assign delta  = 2'd3 - victim_score[1:0];
+  assign delta = 2'd3 - victim_score[1:0];
+  assign alloc_parity = ^{1'b1, is_full, i_op.pid, 2'd2};
 
   for (genvar way = 0; way < WAYS; way++) begin : g_row
     logic [2:0] aged;
+    logic       keep_parity;
     assign aged = 3'(fwd_row[way].rrpv) + 3'(delta);
+    assign keep_parity = ^{fwd_row[way].valid, fwd_row[way].pid};
 
     always_comb begin
       built_row[way] = fwd_row[way];
@@ -402,19 +444,19 @@ module awl_tagpipe_decide
 
       // parity repair
       if (repair) begin
-        if (WAY_W'(way) == bad_way) begin
+        if (bad_vec_first[way]) begin
           built_row[way] = WAY_INVALID;
           changed[way]   = 1'b1;
           dropped[way]   = 1'b1;
         end
       end else begin
         // aging and promotion
-        if (alloc && cand[way] && (WAY_W'(way) != victim) && good[way] &&
+        if (alloc && cand[way] && !victim_vec[way] && good[way] &&
           (fwd_row[way].rrpv != 2'd3) && (delta != 2'd0)) begin
           built_row[way].rrpv = aged[2] ? 2'd3 : aged[1:0];
           changed[way] = 1'b1;
         end
-        if (do_hit && (WAY_W'(way) == hit_way)) begin
+        if (do_hit && hit_vec_first[way]) begin
           built_row[way].rrpv = 2'd0;
           changed[way] = (fwd_row[way].rrpv != 2'd0);
           if (is_write) begin
@@ -424,18 +466,18 @@ module awl_tagpipe_decide
         end
 
         // maintenance and fill errors
-        if (mt_wb && (WAY_W'(way) == target)) begin
+        if (mt_wb && target_vec[way]) begin
           built_row[way].dirty = 1'b0;
           changed[way] = 1'b1;
         end
-        if (drop_target && (WAY_W'(way) == target)) begin
+        if (drop_target && target_vec[way]) begin
           built_row[way] = WAY_INVALID;
           changed[way]   = 1'b1;
           dropped[way]   = 1'b1;
         end
 
         // allocation
-        if (alloc && (WAY_W'(way) == victim)) begin
+        if (alloc && victim_vec[way]) begin
           built_row[way].tag = i_op.line[LINE_W-1:SET_W];
           built_row[way].valid = 1'b1;
           built_row[way].dirty = is_full;
@@ -446,10 +488,11 @@ module awl_tagpipe_decide
         end
       end
 
+      // Only an allocation changes valid and owner, so the parity of any other way waits only for
+      // its dirty bit and RRPV.
       if (changed[way] && !dropped[way]) begin
-        built_row[way].state_parity = ^{
-          built_row[way].valid, built_row[way].dirty, built_row[way].pid, built_row[way].rrpv
-        };
+        built_row[way].state_parity = (alloc && victim_vec[way]) ? alloc_parity :
+            ^{keep_parity, built_row[way].dirty, built_row[way].rrpv};
       end
     end
   end
@@ -459,12 +502,14 @@ module awl_tagpipe_decide
 
   // Injection flips the stored tag parity of the way that this operation hits or allocates.
   assign inj_apply = i_inj && live && row_changed && (do_hit || alloc);
-  assign inj_way = do_hit ? hit_way : victim;
+  assign inj_vec = do_hit ? hit_vec_first : victim_vec;
 
   always_comb begin
     new_row = built_row;
-    if (inj_apply) begin
-      new_row[inj_way].tag_parity = ~built_row[inj_way].tag_parity;
+    for (int way = 0; way < WAYS; way++) begin
+      if (inj_apply && inj_vec[way]) begin
+        new_row[way].tag_parity = ~built_row[way].tag_parity;
+      end
     end
   end
 
@@ -484,13 +529,13 @@ module awl_tagpipe_decide
           o_tier[way] = 2'd0;
           o_kill[way] = 1'b1;
         end
-        if (live && alloc && (WAY_W'(way) == victim)) begin
+        if (live && alloc && victim_vec[way]) begin
           o_tier[way] = i_own_tier;
           o_kill[way] = 1'b1;
         end
       end
       if (inj_apply) begin
-        o_perr_tag[inj_way] = 1'b1;
+        o_perr_tag = o_perr_tag | inj_vec;
       end
     end
   end

@@ -26,6 +26,8 @@ module awl_tagpipe_fwd
 
     // WINDOW, NEWEST FIRST
     input logic [HIST-1:0]                                          i_win_sel,
+    input logic [HIST-1:0]                                          i_win_newest,
+    input logic                                                     i_win_none,
     input logic [HIST-1:0][              WAYS-1:0][TAG_STATE_W-1:0] i_win_state,
     input logic [HIST-1:0]                                          i_win_tag_set,
     input logic [HIST-1:0][         WAY_IDX_W-1:0]                  i_win_tag_way,
@@ -67,15 +69,26 @@ module awl_tagpipe_fwd
   way_bits_t [WAYS-1:0] row;
 
   // NEWEST ROW OF THE SAME SET
-  // The newest same-set entry gives the state of every way. Tags are the raw row with the tag
-  // change of each same-set entry laid over it, oldest first, because the commits before the
-  // window are already in the raw row.
+  // The newest same-set entry gives the state of every way, selected by a one-hot registered in
+  // P2. Tags are the raw row with the tag change of each same-set entry laid over it, oldest
+  // first, because the commits before the window are already in the raw row.
+  way_bits_t [WAYS-1:0] raw;
+
+  assign raw = i_row;
+
   always_comb begin
-    row = i_row;
+    for (int way = 0; way < WAYS; way++) begin
+      row[way].tag   = raw[way].tag;
+      row[way].state = i_win_none ? raw[way].state : '0;
+      for (int k = 0; k < HIST; k++) begin
+        if (i_win_newest[k]) begin
+          row[way].state = row[way].state | i_win_state[k][way];
+        end
+      end
+    end
     for (int k = HIST - 1; k >= 0; k--) begin
       if (i_win_sel[k]) begin
         for (int way = 0; way < WAYS; way++) begin
-          row[way].state = i_win_state[k][way];
           if (i_win_tag_set[k] && (i_win_tag_way[k][WAY_W-1:0] == WAY_W'(way))) begin
             row[way].tag = i_win_tag[k];
           end
@@ -88,17 +101,24 @@ module awl_tagpipe_fwd
 
   // KEYS AND HELD WAYS
   always_comb begin
-    o_tier = i_tier;
-    o_perr_tag = i_perr_tag;
-    o_perr_state = i_perr_state;
+    o_tier = i_win_none ? i_tier : '0;
+    o_perr_tag = i_win_none ? i_perr_tag : '0;
+    o_perr_state = i_win_none ? i_perr_state : '0;
+    for (int k = 0; k < HIST; k++) begin
+      if (i_win_newest[k]) begin
+        o_tier = o_tier | i_win_tier[k];
+        o_perr_tag = o_perr_tag | i_win_perr_tag[k];
+        o_perr_state = o_perr_state | i_win_perr_state[k];
+      end
+    end
+  end
+
+  always_comb begin
     o_kill = '0;
     o_held = i_held;
     o_way_in_range = i_way_in_range;
     for (int k = HIST - 1; k >= 0; k--) begin
       if (i_win_sel[k]) begin
-        o_tier = i_win_tier[k];
-        o_perr_tag = i_win_perr_tag[k];
-        o_perr_state = i_win_perr_state[k];
         o_kill = o_kill | i_win_kill[k];
         if (i_win_held[k]) begin
           o_held[i_win_alloc_way[k][WAY_W-1:0]] = 1'b1;

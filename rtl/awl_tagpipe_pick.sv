@@ -8,6 +8,7 @@ module awl_tagpipe_pick
     input  logic [        WAYS-1:0]              i_cand,
     input  logic [        WAYS-1:0][SCORE_W-1:0] i_score,
     output logic                                 o_valid,
+    output logic [        WAYS-1:0]              o_onehot,
     output logic [$clog2(WAYS)-1:0]              o_way,
     output logic [     SCORE_W-1:0]              o_score
 );
@@ -30,9 +31,10 @@ module awl_tagpipe_pick
   // TREE
   for (genvar level = 0; level < LEVELS; level++) begin : g_level
     localparam int NODES = LEAVES >> (level + 1);
-    logic [NODES-1:0]              valid;
-    logic [NODES-1:0][SCORE_W-1:0] score;
-    logic [NODES-1:0][    level:0] index;
+    logic [NODES-1:0]                 valid;
+    logic [NODES-1:0][   SCORE_W-1:0] score;
+    logic [NODES-1:0][       level:0] index;
+    logic [NODES-1:0][(2<<level)-1:0] onehot;
 
     for (genvar node = 0; node < NODES; node++) begin : g_node
       logic               left_valid;
@@ -42,11 +44,12 @@ module awl_tagpipe_pick
       logic               take_right;
 
       if (level == 0) begin : g_leaf
-        assign left_valid  = leaf_valid[2*node];
-        assign right_valid = leaf_valid[2*node+1];
-        assign left_score  = leaf_score[2*node];
-        assign right_score = leaf_score[2*node+1];
-        assign index[node] = take_right;
+        assign left_valid   = leaf_valid[2*node];
+        assign right_valid  = leaf_valid[2*node+1];
+        assign left_score   = leaf_score[2*node];
+        assign right_score  = leaf_score[2*node+1];
+        assign index[node]  = take_right;
+        assign onehot[node] = {take_right, !take_right};
       end else begin : g_inner
         assign left_valid = g_level[level-1].valid[2*node];
         assign right_valid = g_level[level-1].valid[2*node+1];
@@ -54,6 +57,10 @@ module awl_tagpipe_pick
         assign right_score = g_level[level-1].score[2*node+1];
         assign index[node] = take_right ? {1'b1, g_level[level-1].index[2*node+1]} :
             {1'b0, g_level[level-1].index[2*node]};
+        assign onehot[node] = {
+          g_level[level-1].onehot[2*node+1] & {(1 << level) {take_right}},
+          g_level[level-1].onehot[2*node] & {(1 << level) {!take_right}}
+        };
       end
 
       assign take_right  = right_valid && (!left_valid || right_score > left_score);
@@ -63,7 +70,8 @@ module awl_tagpipe_pick
   end
 
   assign o_valid = g_level[LEVELS-1].valid[0];
-  assign o_way   = g_level[LEVELS-1].index[0];
+  assign o_way = g_level[LEVELS-1].index[0];
   assign o_score = g_level[LEVELS-1].score[0];
+  assign o_onehot = WAYS'(g_level[LEVELS-1].onehot[0]);
 
 endmodule

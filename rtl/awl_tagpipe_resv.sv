@@ -30,8 +30,6 @@ module awl_tagpipe_resv
     output logic [$clog2(WB_ENTRIES)-1:0] o_wb_new
 );
 
-  localparam int TRK_CNT_W = $clog2(TRACKERS + 1);
-  localparam int WB_CNT_W = $clog2(WB_ENTRIES + 1);
   localparam int AVAIL_W = RESV_CNT_W + 2;
 
   // LOWEST FREE MEMBER
@@ -75,18 +73,15 @@ module awl_tagpipe_resv
   // FREE COUNTS, ONE CYCLE EARLY
   // The counts are registered to keep the population count out of P3. The frees of the last cycle
   // are missed, which only delays an operation, and the entry that such a free wakes replays.
-  function automatic logic [AVAIL_W-1:0] count_trk(input logic [TRACKERS-1:0] vector);
-    logic [TRK_CNT_W-1:0] count;
-    count = '0;
-    for (int i = 0; i < TRACKERS; i++) count += TRK_CNT_W'(vector[i]);
-    return AVAIL_W'(count);
-  endfunction
-
-  function automatic logic [AVAIL_W-1:0] count_wb(input logic [WB_ENTRIES-1:0] vector);
-    logic [WB_CNT_W-1:0] count;
-    count = '0;
-    for (int i = 0; i < WB_ENTRIES; i++) count += WB_CNT_W'(vector[i]);
-    return AVAIL_W'(count);
+  // The count is a tree of additions, because a chain of 64 increments is too deep for the
+  // input delay of the free vector.
+  function automatic logic [AVAIL_W-1:0] count_ones(input logic [MAX_TRACKERS-1:0] vector);
+    logic [MAX_TRACKERS-1:0][AVAIL_W-1:0] sum;
+    for (int i = 0; i < MAX_TRACKERS; i++) sum[i] = AVAIL_W'(vector[i]);
+    for (int width = MAX_TRACKERS; width > 1; width = width >> 1) begin
+      for (int i = 0; i < (width >> 1); i++) sum[i] = sum[2*i] + sum[2*i+1];
+    end
+    return sum[0];
   endfunction
 
   logic [AVAIL_W-1:0] trk_avail_r;  // free after the P4 take of the last cycle
@@ -97,26 +92,33 @@ module awl_tagpipe_resv
       trk_avail_r <= '0;
       wb_avail_r  <= '0;
     end else begin
-      trk_avail_r <= count_trk(i_trk_free) - AVAIL_W'(i_p4_trk_take);
-      wb_avail_r  <= count_wb(i_wb_free) - AVAIL_W'(i_p4_wb_take);
+      trk_avail_r <= count_ones(MAX_TRACKERS'(i_trk_free)) - AVAIL_W'(i_p4_trk_take);
+      wb_avail_r  <= count_ones(MAX_TRACKERS'(i_wb_free)) - AVAIL_W'(i_p4_wb_take);
     end
   end
 
   // RESERVATION CHECK
   // A holder needs more free members than there are older holders, any other operation more than
   // there are holders. The P4 operation counts once against both, by its take or, for a holder,
-  // by an older holder that is still waiting.
+  // by an older holder that is still waiting. That count is taken off the registered free count,
+  // so that the rank, which arrives late, goes straight into a compare.
   logic               trk_p4_count;
   logic               wb_p4_count;
-  logic [AVAIL_W-1:0] trk_need;
-  logic [AVAIL_W-1:0] wb_need;
+  logic [AVAIL_W-1:0] trk_ahead;
+  logic [AVAIL_W-1:0] wb_ahead;
+  logic [AVAIL_W-1:0] trk_spare;  // free less the P4 count
+  logic [AVAIL_W-1:0] wb_spare;
 
   assign trk_p4_count = i_p4_trk_take || (i_hold_trk && i_rank.trk_p4);
   assign wb_p4_count = i_p4_wb_take || (i_hold_wb && i_rank.wb_p4);
-  assign trk_need = AVAIL_W'(i_hold_trk ? i_rank.trk : i_resv_trk_count) + AVAIL_W'(trk_p4_count);
-  assign wb_need = AVAIL_W'(i_hold_wb ? i_rank.wb : i_resv_wb_count) + AVAIL_W'(wb_p4_count);
+  assign trk_ahead = AVAIL_W'(i_hold_trk ? i_rank.trk : i_resv_trk_count);
+  assign wb_ahead = AVAIL_W'(i_hold_wb ? i_rank.wb : i_resv_wb_count);
+  assign trk_spare = trk_avail_r - AVAIL_W'(1);
+  assign wb_spare = wb_avail_r - AVAIL_W'(1);
 
-  assign o_trk_ok = trk_any && (trk_avail_r > trk_need);
-  assign o_wb_ok = wb_any && (wb_avail_r > wb_need);
+  assign o_trk_ok = trk_any && (trk_p4_count ? ((trk_avail_r != '0) && (trk_spare > trk_ahead)) :
+      (trk_avail_r > trk_ahead));
+  assign o_wb_ok = wb_any && (wb_p4_count ? ((wb_avail_r != '0) && (wb_spare > wb_ahead)) :
+      (wb_avail_r > wb_ahead));
 
 endmodule
