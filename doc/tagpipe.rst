@@ -27,7 +27,8 @@ The pipeline never stalls. An operation issued in cycle ``c`` commits in cycle `
    * - P2
      - row out (the buffered row when the buffer held the set), per-way tag compare, parity check
        and tier code, range compare of ``op.way`` and of ``op.line`` for maintenance,
-       ``o_stash_pid``, set compares against the operations ahead
+       ``o_stash_pid``, set compares against the operations ahead and the newest same-set entry
+       as a one-hot
    * - P3
      - forwarding, outcome, candidate ways, one victim pick, reservation, new row
    * - P4
@@ -199,6 +200,98 @@ row write of an operation that hits or allocates after ``i_inj_parity`` rises.
 ``o_inj_parity_done`` pulses with that commit. A second injection is not taken until
 ``i_inj_parity`` has fallen.
 
+Timing
+======
+
+P3 holds a loop of one cycle. An operation that follows another of the same set takes its row
+from the P4 register, so the forwarding select, the pick, the outcome and the row change of one
+operation must fit between two P4 rows. We keep that loop short as follows.
+
+- P2 registers the newest same-set window entry as a one-hot (``p3_newest_r``) with a flag for
+  none (``p3_none_r``), so the state bits, tier codes and parity flags pass through one AND-OR.
+  ``p3_eq_r`` still drives the tag overlay, the kill mask and the held ways, which take every
+  same-set entry.
+- The pick tree gives the victim as a one-hot beside its index, and the lowest hit way and the
+  lowest bad way are found as one-hot vectors. The row change of a way is selected by these bits,
+  without an index compare.
+- The state parity of a changed way is the parity of its valid and owner bits, which only an
+  allocation changes, with the new dirty and RRPV bits added last. An allocated way takes the
+  parity of its new state, which depends on the operation alone.
+- The dirty bit of the victim is the last input of the outcome. The return reason is formed for a
+  clean and for a dirty victim, and the victim selects one.
+- The rank arrives from ``awl_ingress`` late in the cycle, so the reservation check compares it
+  with the registered free count less the P4 count, rather than adding that count to the rank.
+  The free counts are sums in a tree.
+
+In P4 the free and sealed vectors of ``awl_mshr`` decide whether a merge or forward is replayed,
+and the replay changes the commit record at the output in the same cycle. P3 registers the
+tracker and write-back entry of the search as one-hot vectors (``p4_merge_trk_r`` and
+``p4_fwd_wb_r``), so the check is an AND-OR of each vector. A replay sets ``ret`` and ``reason``
+and clears only the fields that a merge or forward sets (``set``, ``way``, ``trk_merge``,
+``trk``, ``wb_kind``, ``wb``, ``wb_line``, ``wb_fwd``, ``wb_ref`` and ``occ_dec_pid``), because
+every other field of such a commit is already 0. The record at the port is the same as before.
+
+No register stage was added, and every port keeps its cycle.
+
+Measured timing
+---------------
+
+We synthesized the unit alone at 256 sets (``make pnr-synth-awl_tagpipe``) and timed the netlist
+at WC with ``syn/constraint.sdc`` and an ideal clock, through the flow's ``run`` target, once with
+``scripts/synth_timing.tcl`` and once with a report of the worst path to every endpoint. The
+table gives the worst path of each group before and after the changes above. Hold is 15.9 ps
+before and after, before any hold repair.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Logic
+     - Before
+     - After
+   * - ``i_trk_free`` to ``o_commit``
+     - replay check of P4, port to port
+     - 273.8 ps
+     - 328.6 ps
+   * - P3 to ``p4_row_r``
+     - forwarding, pick, outcome, row change
+     - 278.5 ps from ``p3_eq_r``
+     - 435.7 ps from ``i_p3_rank``, 528.8 ps from ``p3_newest_r``
+   * - P3 to ``p4_commit_r``
+     - outcome and commit record
+     - 295.7 ps
+     - 452.3 ps
+   * - P3 to the window flags
+     - parity flags, kill mask and tier codes of the new row
+     - 303.5 ps
+     - 436.7 ps
+   * - ``i_trk_free`` to ``u_resv.trk_avail_r``
+     - free count
+     - 317.3 ps
+     - 520.6 ps
+   * - ``p2_bank_r`` to ``p3_tier_r``
+     - bank select and owner tier in P2
+     - 339.8 ps
+     - 604.1 ps
+
+The worst slack of the unit went from 273.8 ps to 328.6 ps, with 51,675 cells against 53,168.
+
+A layout of the RTL before these changes (``make pnr-awl_tagpipe`` with the setup repair margin
+of 30 ps and the 30% die of ``syn/config.mk``) had +37.3 ps of setup slack after detailed
+placement, +30.9 ps after clock tree synthesis and +28.6 ps after global routing, each time on a
+path from ``p3_eq_r`` to ``p4_row_r``, and no hold violation. It had reached detailed routing when
+these figures were read. The RTL of this section has not been laid out.
+
+On this RTL we ran ``dv/unit/tagpipe/run.sh`` with seed 1, and all 80 tests passed with a lookup
+rate of 1.000 for each stream and the same buffer and stall counts as before. The formal tasks
+whose harness contains the unit (``trk``, ``trk_cover``, every ``evict`` task and every
+``progress`` task, with ``FORMAL_JOBS=2``) all ended as the sby file expects, and the 62 runs of
+the ``small`` configuration of the test list passed (``dv/run_tests.sh`` with two jobs and no
+coverage). The mutant rows ``M01``, ``M02``, ``M04``, ``M05`` and ``M06`` moved to other lines
+of their files and were run again: four were killed, and ``M05`` was proved equivalent again.
+The ``full`` and ``one_credit`` runs of the test list, the performance tests and the full-size
+``make synth`` were not run.
+
 Assertions
 ==========
 
@@ -235,6 +328,12 @@ Assertions
        the unit's own record of allocations and of ``i_trk_free``
    * - ``p_way_in_range``
      - maintenance and fill error ways exist
+   * - ``p_newest_is_first_same_set``
+     - the one-hot of the newest same-set entry and its flag for none agree with ``p3_eq_r``
+   * - ``p_replay_select_is_search``
+     - the one-hot tracker and entry in P4 are those of the merge or forward in ``p4_commit_r``
+   * - ``p_replay_keeps_only_op``
+     - a replayed commit carries its operation, ``ret`` and ``RET_REPLAY``, and nothing else
    * - ``p_no_overflow``, ``p_one_copy_per_row``, ``p_no_access_in_init`` (``awl_tagpipe_wbuf``)
      - the row write buffer never drops a write and never holds a row twice
 
@@ -358,9 +457,9 @@ Size
 ====
 
 ``make pnr`` lays the unit out whole at 256 sets, because it is under the 60,000 cells of one
-layout. A layout of the unit was started once and stopped in global routing, with +0.9 ps of
-setup slack after clock tree synthesis (synthesis note, "Unit layouts"). Each figure below is the flow's synthesis of the module
-alone at ``AWL_SETS=256`` (``make pnr-synth-<module>``), with the widths of ``syn/config.mk``.
+layout. Its layouts are given in the synthesis note (section "Unit layouts") and under Timing.
+Each figure below is the flow's synthesis of the module alone at ``AWL_SETS=256``
+(``make pnr-synth-<module>``), with the widths of ``syn/config.mk``.
 
 .. list-table::
    :header-rows: 1
@@ -373,12 +472,16 @@ alone at ``AWL_SETS=256`` (``make pnr-synth-<module>``), with the widths of ``sy
      - 79,615
      - 13,379
      - 12
-   * - ``awl_tagpipe``
+   * - ``awl_tagpipe``, before the changes of section Timing
      - 53,168
      - 8,780
      - 12
+   * - ``awl_tagpipe``
+     - 51,675
+     - 8,867
+     - 12
    * - ``awl_tagpipe_decide``
-     - 12,028
+     - 11,060
      - 0
      - 0
    * - ``awl_tagpipe_wbuf``
@@ -391,7 +494,7 @@ does not read, and it is unchanged. ``awl_tagpipe_decide`` is all logic and has 
 so its synthesis ends when the flow reads the SDC, after the cell count has been written. It
 cannot be laid out alone, which the unit layout does not need.
 
-The 4,599 flops that went are the second slot of each write buffer with its address and valid
+The 4,599 flops that went between the first two rows are the second slot of each write buffer with its address and valid
 bit (4 x 727), the whole rows of the window entries in P5 and P6 less the state bits and changed
 tag that every entry keeps now (971), and the register that carried a buffered row from P1 to P2
 (720). Of the flops left, 2,880 are the output registers of the four tag RAM wrappers.
@@ -423,10 +526,11 @@ Known limits
   against the RTL afterwards and are met, but the model leaves out parity repair, maintenance,
   partitions and bank slots.
 - The forwarding select, the candidate mask, the pick, the reservation and the row rebuild are in
-  one stage. Before the row storage was cut, the full-size ``make synth`` gave P3 267 ps of slack
-  on its worst path (``p3_eq_r`` to the window row). The ninth full-size ``make synth``, on the
-  RTL of this release, gives the unit 332 ps on its worst path (the P3 operation to the P4 row),
-  before clock tree synthesis and placement.
+  one stage, and the replay check of P4 is on a path from input ports to output ports. Before the
+  row storage was cut, the full-size ``make synth`` gave P3 267 ps of slack on its worst path
+  (``p3_eq_r`` to the window row). The ninth full-size ``make synth`` gave the unit 332 ps on its
+  worst path (the P3 operation to the P4 row), on the RTL before the changes of section Timing,
+  which the full-size synthesis has not been run on.
 - Each tag RAM wrapper registers its whole row on the way out (720 flops per bank at 256 sets),
   although only one bank is read per cycle. A wrapper option that leaves the output register to
   the parent would let one register after the bank select serve all four banks and save about
