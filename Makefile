@@ -142,13 +142,9 @@ PNR_MAX_CELLS := 60000
 PNR_ARGS = DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(BUILD_DIR)/pnr/$*) \
 	AWL_SETS=256 AWL_TOP=$*
 
-# Detailed routing needs memory in proportion to its threads, most on the largest dies. With two
-# threads, awl_data_bank and awl_tagpipe passed 11 GB within the first tenth of the first pass, and
-# awl_mshr peaked at 17.8 GB with four. These caps keep each unit within a 24 GB machine.
+# Detailed routing of awl_mshr peaked at 17.8 GB with four threads, so routing takes at most four
+# threads to stay within a 24 GB machine. A unit can set a lower cap.
 PNR_ROUTE_CORES_MAX = 4
-PNR_ROUTE_CORES_awl_data_bank = 1
-PNR_ROUTE_CORES_awl_tagpipe = 1
-PNR_ROUTE_CORES_awl_ingress = 2
 pnr_route_cores = $(shell n=$(PNR_CORES); m=$(or $(PNR_ROUTE_CORES_$*),$(PNR_ROUTE_CORES_MAX)); \
 	echo $$(( n < m ? n : m )))
 
