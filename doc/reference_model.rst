@@ -158,9 +158,10 @@ awl slice interface specification, unless the register map is named.
        hint per such stash.
      - Stashes
    * - hint queue
-     - every hint sent is the head of a model of the 32-entry queue, which takes each hint at the
-       release of its stash's ST slot and merges, drops or appends it before the head of that
-       cycle leaves. ``HINT_DROP_COUNT`` reads, and an empty queue at quiescent points
+     - every hint sent is the head of a model of the 32-entry queue, which takes each hint 0 to 3
+       cycles after the release of its stash's ST slot and merges, drops or appends it before the
+       head of that cycle leaves. ``HINT_DROP_COUNT`` reads, and an empty queue at quiescent
+       points (see Timing windows)
      - Stashes
    * - victim
      - every allocation takes a way of the lowest victim tier among the candidates, and a quota
@@ -258,6 +259,12 @@ its inputs. It accepts either outcome for a few cycles after a change, as follow
    * - quota margin
      - 6 lines
      - the bound stated by the specification
+   * - from the release of an ST slot to the hint queue's decision
+     - 0 to 3
+     - the specification places the decision only after the stash's data is in the bank. The model
+       runs one queue for each delay, the same delay for every hint, rules out a delay when the
+       hints sent, a quiet read of ``HINT_DROP_COUNT`` or a quiescent point contradict its queue,
+       and fails only when none is left
 
 Misses without allocation
 =========================

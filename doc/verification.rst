@@ -732,6 +732,40 @@ Tests
        whose other ways another partition holds, and misses in mode off into an empty set. Then 40
        changes of one partition's entry among such masks and modes under its own traffic (see Way
        mask bits at or above WAYS)
+   * - ``hint_staged``
+     - small, full
+     - with the hint channel held, full-line and partial stashes with hints to 42 line and core
+       pairs in four groups, each sent back to back: pairs 0 to 23 with repeats back to back and
+       spread out, ten more pairs of which eight fit and two are dropped with both their stashes,
+       and new pairs, dropped and counted every time, among repeats of queued pairs, which merge
+       although the queue is full. Core reads complete and every ST credit comes back while the
+       channel is held. ``HINT_DROP_COUNT`` must rise by 28 and ``IRQ_STATUS.HINT_DROP`` be set,
+       and after the release 32 hints come out, each pair at most once and the groups in order.
+       Then 1,500 stashes at full rate over 12 pairs, each repeating the pair before it half of
+       the time, with the hint ready always high and then low in 60% of cycles. No hint is
+       dropped, some merge, and the last release of every pair is followed by a hint for it. Then
+       1,500 stashes over all pairs with the ready high in one cycle of twenty, which must drop
+       hints, some in a cycle in which the head left. Five resets while hints are queued and in
+       flight, in the cycle of an ST slot release or 0 to 3 cycles after it, each followed by a
+       read of ``HINT_DROP_COUNT`` (0) in the first cycle after reset and a stash accepted in the
+       cycle after its first credit, whose hint must be the only one (see Hints at any queue
+       delay)
+   * - ``ingress_back_to_back``
+     - small, full
+     - core and stash requests queued in thousands, so that each port presents one in every cycle
+       that a credit allows, over a set with two lines more than ways and six lines in sets of the
+       other tag and data banks: reads, full and partial writes, full and partial stashes with and
+       without hints, reserved opcodes on both ports, stash reads, misrouted reads and stashes,
+       each on the line of the request before half of the time. Each line is written by core
+       writes only, by stashes only or by both, with memory at 20 to 50 cycles and read data
+       reordered and interleaved. Bursts with every ready high, into two lines, and with 30%
+       backpressure on responses, completions and hints, then three resets in mid-burst, each
+       followed by a read or write and two stashes of one line queued in the first cycle after
+       reset and accepted in the cycle after the first credit. Every request must get its status
+       (ERR for the illegal and misrouted ones), every line of one writing class must read back
+       its last write in request order, every class must run out of credits, both ports must take
+       a request in the same cycle, reads must merge into trackers and requests must be returned
+       for a busy line
 
 Victim cases
 ------------
@@ -947,12 +981,31 @@ offset of -1, 0 or +1 from the release. The test checks that the ready fell in t
      - dropped and counted
      - merged, sent once
 
+The offsets are counted from the release, so a design that makes the queue's decision later
+than the release keeps to the specification and still fails this test. The checker does not
+depend on that cycle (see Hints at any queue delay).
+
+Hints at any queue delay
+------------------------
+
 The checker keeps a model of the queue in every test. A stash that wrote the line with a hint
-asked for in mode LLC plus hint leaves its hint pending on its ST slot. At the slot's release the
-hint is merged, dropped or appended against the queue as it stands at the start of the cycle, and
-then the head taken in that cycle leaves. Every hint sent must be the model's head, reads of
-``HINT_DROP_COUNT`` are compared with the model's drops while the slice is quiet and no hint is
-pending, and the queue must be empty at every quiescent point.
+asked for in mode LLC plus hint leaves its hint pending on its ST slot until the slot's release.
+The specification places the queue's decision only after the stash's data is in the bank, so the
+model keeps one queue for each delay of 0 to 3 cycles from the release to that decision, the same
+delay for every hint. In each queue the hint is merged, dropped or appended against the queue as
+it stands at the start of the cycle of the decision, and then the head taken in that cycle leaves.
+A delay is ruled out when the slice contradicts its queue: a hint sent that is not its head, a
+read of ``HINT_DROP_COUNT`` while the slice is quiet and no hint is pending that differs from its
+drops, or a hint still queued at a quiescent point. The check fails only when no delay is left,
+and the summary prints the delays left and the first contradiction of each other one. On the
+current RTL a hint with the channel ready is sent in the cycle after its release, which rules out
+delays 2 and 3 at the first hint, and ``hint_queue_edge`` and ``hint_staged`` rule out delay 1.
+
+``hint_staged`` also checks hints without the model. A pair sent again must have had a release
+after the earlier send, less the longest delay, that no other send has used, and its phases are
+built so that their outcome does not depend on the delay: a held channel, a pool of 12 pairs that
+can never fill the queue, and resets, after which only hints of stashes accepted after the reset
+may come.
 
 Class IN priority
 -----------------
@@ -1556,6 +1609,15 @@ These are the runs that this note records, oldest first:
   ``M23`` and ``M24`` at their new lines (3 equivalent, 25 killed, 2 waived), the proofs passed,
   and coverage was 98.9% of lines and of branches. It was the first CI run of
   ``perf_stream_slices``, ``axi_id_rotation`` and the read ID check of the reference model.
+
+- With the hint queue model of several delays (see Hints at any queue delay), ``hint_staged`` and
+  ``ingress_back_to_back`` passed at small and full size without coverage, and so did the small
+  runs of ``smoke_paths``, ``reset_mid_traffic``, ``random_traffic``, ``corner_stash_evict``,
+  ``stash_modes``, ``stash_mode_accept``, ``part_mode_changes``, ``stash_quota_hints``,
+  ``stash_hit_hints``, ``hint_queue_edge`` and ``reset_partial``. The other runs of ``make test``
+  have not been made with that model. In a copy of the testbench that changed the hint outputs
+  of the slice, a hint sent a second time and a hint lost at the port, each planted once in the
+  held, open and 60% stalled phases of ``hint_staged``, failed the test in all six runs.
 
 ``dv/tests/known_issues.txt`` lists no run.
 

@@ -1451,6 +1451,17 @@ module awl_checker
     $display(
         "CHECKER: %0d hint merges (%0d into the leaving head), %0d drops (%0d while the head left)",
         u_model.hint_merges, u_model.hint_edge_merges, u_model.hint_drops, u_model.hint_edge_drops);
+    $display("CHECKER: hint queue delays from the slot release still possible:%s",
+             u_model.hint_lags_text());
+    for (int lag = 0; lag < u_model.HINT_LAGS; lag++) begin
+      if (!u_model.hint_lag_alive[lag])
+        $display(
+            "CHECKER:   delay %0d ruled out in cycle %0d: %s",
+            lag,
+            u_model.hint_lag_out_cycle[lag],
+            u_model.hint_lag_error[lag]
+        );
+    end
     $display(
         "CHECKER: %0d victims checked against the tiers (%0d invalid, %0d over maximum, %0d above minimum, %0d other, %0d at the requester's maximum), %0d skipped",
         u_model.victim_checks, u_model.victim_tiers[0], u_model.victim_tiers[1],

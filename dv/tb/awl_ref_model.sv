@@ -171,11 +171,29 @@ module awl_ref_model
   int hint_credit[logic [CORE_W+LINE_W-1:0]];
 
   // HINT QUEUE
-  // A hint joins the queue in the cycle its stash's ST slot is released, and the rules for that
-  // cycle are applied before the head that leaves in it is taken off.
+  // The ports do not show the cycle in which a hint joins the queue, only that it comes after the
+  // stash's data is in the bank. The model takes each hint at the release of its stash's ST slot
+  // and runs one queue for every delay from 0 to HINT_LAGS - 1 cycles between that release and
+  // the queue's decision, the same delay for every hint. A delay is ruled out when the slice breaks
+  // a rule of its queue, and the check fails only when no delay is left. In each queue the rules
+  // of a cycle are applied before the head that leaves in it is taken off.
   localparam int HINT_ENTRIES = 32;
+  localparam int HINT_LAGS = 4;
   typedef logic [CORE_W+LINE_W-1:0] hint_key_t;
   hint_key_t hint_pending[int];  // by ST header entry
+  hint_key_t hint_released[$];  // released in the last HINT_LAGS cycles, oldest first
+  longint hint_released_cycle[$];
+  hint_key_t hint_lag_q[HINT_LAGS][$];
+  longint hint_lag_drops[HINT_LAGS];
+  int hint_lag_merges[HINT_LAGS];
+  int hint_lag_edge_drops[HINT_LAGS];
+  int hint_lag_edge_merges[HINT_LAGS];
+  bit hint_lag_alive[HINT_LAGS];
+  longint hint_lag_out_cycle[HINT_LAGS];  // cycle in which a delay was ruled out
+  string hint_lag_error[HINT_LAGS];  // the rule it broke
+
+  // Queue and counts of the shortest delay still possible, for tests and the summary
+  int hint_lag;
   hint_key_t hint_q[$];
   longint hint_drops;
   int hint_merges;
@@ -289,6 +307,12 @@ module awl_ref_model
     foreach (id_reads[id]) id_reads[id] = 0;
     hint_credit.delete();
     hint_pending.delete();
+    hint_released.delete();
+    hint_released_cycle.delete();
+    for (int lag = 0; lag < HINT_LAGS; lag++) begin
+      hint_lag_q[lag].delete();
+      hint_lag_drops[lag] = 0;
+    end
     hint_q.delete();
     hint_drops = 0;
     recent.delete();
@@ -346,9 +370,18 @@ module awl_ref_model
     hints_checked = 0;
     ars_checked = 0;
     id_reads_peak = 0;
+    hint_lag = 0;
     hint_merges = 0;
     hint_edge_drops = 0;
     hint_edge_merges = 0;
+    for (int lag = 0; lag < HINT_LAGS; lag++) begin
+      hint_lag_alive[lag] = 1'b1;
+      hint_lag_out_cycle[lag] = 0;
+      hint_lag_error[lag] = "";
+      hint_lag_merges[lag] = 0;
+      hint_lag_edge_drops[lag] = 0;
+      hint_lag_edge_merges[lag] = 0;
+    end
     victim_checks = 0;
     victim_skips = 0;
     victim_tiers = '{0, 0, 0, 0, 0};
@@ -1351,53 +1384,168 @@ module awl_ref_model
     hint_pending[slot] = {core, c.op.line};
   endfunction
 
-  function automatic bit hint_queued(hint_key_t key);
-    foreach (hint_q[i]) if (hint_q[i] == key) return 1'b1;
+  function automatic bit hint_queued(int lag, hint_key_t key);
+    foreach (hint_lag_q[lag][i]) if (hint_lag_q[lag][i] == key) return 1'b1;
     return 1'b0;
   endfunction
 
-  // One cycle of the queue: the hint of a released ST slot is merged, dropped or appended against
-  // the queue as it stands at the start of the cycle, and then the head taken in the cycle leaves.
+  function automatic string hint_text(hint_key_t key);
+    return $sformatf("line %h core %0d", key[LINE_W-1:0], key[CORE_W+LINE_W-1:LINE_W]);
+  endfunction
+
+  // One cycle of the queue of one delay: the hint that reaches it is merged, dropped or appended
+  // against the queue as it stands at the start of the cycle, and then the head taken in the cycle
+  // leaves. Returns the rule the slice broke, or an empty string.
+  function automatic string hint_lag_step(int lag, bit joins, hint_key_t key, bit taken,
+                                          hint_key_t sent);
+    string error;
+    bit head_leaves;
+    head_leaves = taken && hint_lag_q[lag].size() > 0 && hint_lag_q[lag][0] == sent;
+    if (joins) begin
+      if (hint_queued(lag, key)) begin
+        hint_lag_merges[lag]++;
+        if (head_leaves && hint_lag_q[lag][0] == key) hint_lag_edge_merges[lag]++;
+      end else if (hint_lag_q[lag].size() >= HINT_ENTRIES) begin
+        hint_lag_drops[lag]++;
+        if (head_leaves) hint_lag_edge_drops[lag]++;
+      end else begin
+        hint_lag_q[lag].push_back(key);
+      end
+    end
+    if (!taken) return "";
+    if (hint_lag_q[lag].size() == 0)
+      return $sformatf("hint for %s sent from an empty queue", hint_text(sent));
+    if (hint_lag_q[lag][0] == sent) begin
+      void'(hint_lag_q[lag].pop_front());
+      return "";
+    end
+    error = $sformatf(
+        "hint for %s sent, expected the head, %s (%0d queued)",
+        hint_text(
+            sent
+        ),
+        hint_text(
+            hint_lag_q[lag][0]
+        ),
+        hint_lag_q[lag].size()
+    );
+    foreach (hint_lag_q[lag][i]) begin
+      if (hint_lag_q[lag][i] == sent) begin
+        hint_lag_q[lag].delete(i);
+        break;
+      end
+    end
+    return error;
+  endfunction
+
+  // Rules out a delay whose queue the slice contradicted.
+  function automatic void hint_rule_out(int lag, string error);
+    hint_lag_alive[lag] = 1'b0;
+    hint_lag_out_cycle[lag] = now;
+    hint_lag_error[lag] = error;
+  endfunction
+
+  // Fails when the last delays have been ruled out, and then starts every delay again from the
+  // queue of the shortest of them, so that later hints are still checked. Copies the queue of the
+  // shortest delay left for tests.
+  function automatic void hint_lags_left(int last);
+    int first = -1;
+    for (int lag = HINT_LAGS - 1; lag >= 0; lag--) if (hint_lag_alive[lag]) first = lag;
+    if (first < 0) begin
+      fail("hint queue", $sformatf(
+           "%s, and no delay of 0 to %0d cycles from the slot release fits the hints sent",
+           hint_lag_error[last],
+           HINT_LAGS - 1
+           ));
+      for (int lag = 0; lag < HINT_LAGS; lag++) begin
+        hint_lag_alive[lag] = 1'b1;
+        hint_lag_q[lag] = hint_lag_q[last];
+        hint_lag_drops[lag] = hint_lag_drops[last];
+      end
+      first = last;
+    end
+    hint_lag = first;
+    hint_q = hint_lag_q[first];
+    hint_drops = hint_lag_drops[first];
+    hint_merges = hint_lag_merges[first];
+    hint_edge_drops = hint_lag_edge_drops[first];
+    hint_edge_merges = hint_lag_edge_merges[first];
+  endfunction
+
+  // One cycle of the queue for every delay still possible. The hint of a released ST slot waits in
+  // the release log until the longest delay has taken it.
   function automatic void hint_cycle(bit freed, cls_e cls, int slot, bit taken,
                                      logic [CORE_W-1:0] core, line_t line);
     hint_key_t key;
-    bit head_leaves;
-    head_leaves = taken && hint_q.size() > 0 && hint_q[0] == {core, line};
+    string error;
+    bit joins;
+    bit busy;
+    int last = -1;
     if (freed && cls == CLS_ST && hint_pending.exists(slot)) begin
-      key = hint_pending[slot];
+      hint_released.push_back(hint_pending[slot]);
+      hint_released_cycle.push_back(now);
       hint_pending.delete(slot);
-      if (hint_queued(key)) begin
-        hint_merges++;
-        if (head_leaves && hint_q[0] == key) hint_edge_merges++;
-      end else if (hint_q.size() >= HINT_ENTRIES) begin
-        hint_drops++;
-        if (head_leaves) hint_edge_drops++;
-      end else begin
-        hint_q.push_back(key);
-      end
     end
-    if (!taken) return;
-    if (hint_q.size() == 0) begin
-      fail("hint queue", $sformatf("hint for line %h core %0d sent from an empty queue", line, core
-           ));
-    end else if (hint_q[0] != {core, line}) begin
-      fail("hint queue", $sformatf(
-           "hint for line %h core %0d sent, expected the head, line %h core %0d (%0d queued)",
-           line,
-           core,
-           hint_q[0][LINE_W-1:0],
-           hint_q[0][CORE_W+LINE_W-1:LINE_W],
-           hint_q.size()
-           ));
-      foreach (hint_q[i]) begin
-        if (hint_q[i] == {core, line}) begin
-          hint_q.delete(i);
-          break;
+    busy = taken || hint_released.size() > 0;
+    for (int lag = 0; lag < HINT_LAGS; lag++) begin
+      if (!hint_lag_alive[lag]) continue;
+      joins = 1'b0;
+      key   = '0;
+      foreach (hint_released[i]) begin
+        if (hint_released_cycle[i] == now - longint'(lag)) begin
+          joins = 1'b1;
+          key   = hint_released[i];
         end
       end
-    end else begin
-      void'(hint_q.pop_front());
+      error = hint_lag_step(lag, joins, key, taken, {core, line});
+      if (error != "") begin
+        hint_rule_out(lag, error);
+        if (last < 0) last = lag;
+      end
     end
+    while (hint_released.size() > 0 &&
+           hint_released_cycle[0] + longint'(HINT_LAGS) <= now + 1) begin
+      void'(hint_released.pop_front());
+      void'(hint_released_cycle.pop_front());
+    end
+    if (busy || last >= 0) hint_lags_left(last);
+  endfunction
+
+  // Rules out the delays whose drop count differs from a read of HINT_DROP_COUNT.
+  function automatic void hint_drop_read(logic [APB_DATA_W-1:0] data);
+    int last = -1;
+    for (int lag = 0; lag < HINT_LAGS; lag++) begin
+      if (!hint_lag_alive[lag] || longint'(data) == hint_lag_drops[lag]) continue;
+      hint_rule_out(lag, $sformatf(
+                    "HINT_DROP_COUNT reads %0d, expected %0d", data, hint_lag_drops[lag]));
+      if (last < 0) last = lag;
+    end
+    if (last >= 0) hint_lags_left(last);
+  endfunction
+
+  // Rules out the delays that still hold hints when the hint channel has been idle.
+  function automatic void hint_idle_check();
+    int last = -1;
+    for (int lag = 0; lag < HINT_LAGS; lag++) begin
+      if (!hint_lag_alive[lag] || hint_lag_q[lag].size() == 0) continue;
+      hint_rule_out(lag, $sformatf(
+                    "%0d hints queued with the hint channel idle, first %s",
+                    hint_lag_q[lag].size(),
+                    hint_text(
+                        hint_lag_q[lag][0]
+                    )
+                    ));
+      if (last < 0) last = lag;
+    end
+    if (last >= 0) hint_lags_left(last);
+  endfunction
+
+  function automatic string hint_lags_text();
+    string text = "";
+    for (int lag = 0; lag < HINT_LAGS; lag++) begin
+      if (hint_lag_alive[lag]) text = {text, $sformatf(" %0d", lag)};
+    end
+    return text;
   endfunction
 
   // APB
@@ -1475,8 +1623,7 @@ module awl_ref_model
       if (!data[1]) double_armed = 1'b0;
       if (!data[2]) parity_armed = 1'b0;
     end else if (addr == 12'h078) begin
-      if (quiet && hint_pending.size() == 0 && longint'(data) != hint_drops)
-        fail("hint queue", $sformatf("HINT_DROP_COUNT reads %0d, expected %0d", data, hint_drops));
+      if (quiet && hint_pending.size() == 0 && hint_released.size() == 0) hint_drop_read(data);
     end else if (addr >= 12'h200 && addr < 12'h280) begin
       p = int'(addr[6:2]);
       if (quiet && int'(data[OCC_W-1:0]) != occ[p])
@@ -1578,13 +1725,7 @@ module awl_ref_model
     foreach (fill_err_due[i])
     fail("fill error", $sformatf("failed fill of tracker %0d never invalidated its way", inst_trk[i]
          ));
-    if (hint_q.size() > 0)
-      fail("hint queue", $sformatf(
-           "%0d hints queued with the hint channel idle, first line %h core %0d",
-           hint_q.size(),
-           hint_q[0][LINE_W-1:0],
-           hint_q[0][CORE_W+LINE_W-1:LINE_W]
-           ));
+    hint_idle_check();
     foreach (hint_pending[slot])
     fail("hint queue", $sformatf(
          "ST entry %0d still holds the hint of line %h", slot, hint_pending[slot][LINE_W-1:0]));

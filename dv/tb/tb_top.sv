@@ -1795,6 +1795,8 @@ module tb_top;
   `include "corner_r_stage.svh"
   `include "reset_partial.svh"
   `include "axi_id_rotation.svh"
+  `include "hint_staged.svh"
+  `include "ingress_back_to_back.svh"
   /* verilator lint_on UNUSEDSIGNAL */
 
   initial begin
@@ -1811,7 +1813,7 @@ module tb_top;
     reset_dut(8);
     wait_ready();
     test_go = 1'b1;
-    if (!(test_name inside {"smoke_paths", "reset_mid_traffic", "reset_first_cycle", "random_traffic", "corner_set_all_held", "corner_wb_read_race", "corner_read_wb_buffer", "corner_stash_evict", "corner_mask_shrink", "corner_same_set_pairs", "corner_credit_cycling", "corner_last_resource", "corner_fill_interleave", "corner_ecc_poison", "review_part_full_wb_full", "review_poll_wb_line", "review_maint_clean_done", "credits_classes", "stash_modes", "axi_errors", "perf_read_hits", "perf_stream_miss", "perf_isolation", "registers", "cex_class_order", "cex_late_forward", "cex_reserve", "cex_line_order", "cex_set_order", "cex_wake_from_issue", "cex_reserve_counts_p4", "cex_window", "cex_window_depth", "p1_line_sleeper", "p2_set_sleeper", "stash_mode_accept", "credit_return", "arb_weights", "cex_single_reservation", "maint_bound", "part_mode_changes", "stash_quota_hints", "ingress_starvation", "maint_bound_urgent", "random_traffic_full", "victim_quota", "maint_range_edges", "stash_hit_hints", "maint_held_way", "part_commit_atomic", "hint_queue_edge", "in_priority", "victim_tiers_traffic", "trk_commit_load", "data_slot_enables", "data_fill_order", "part_no_allocation", "quota_set_limit", "one_credit_slots", "part_mask_high_ways", "axi_bready_after_reset", "axi_comb_paths", "corner_r_stage", "reset_partial", "axi_id_rotation", "perf_stream_slices"}))
+    if (!(test_name inside {"smoke_paths", "reset_mid_traffic", "reset_first_cycle", "random_traffic", "corner_set_all_held", "corner_wb_read_race", "corner_read_wb_buffer", "corner_stash_evict", "corner_mask_shrink", "corner_same_set_pairs", "corner_credit_cycling", "corner_last_resource", "corner_fill_interleave", "corner_ecc_poison", "review_part_full_wb_full", "review_poll_wb_line", "review_maint_clean_done", "credits_classes", "stash_modes", "axi_errors", "perf_read_hits", "perf_stream_miss", "perf_isolation", "registers", "cex_class_order", "cex_late_forward", "cex_reserve", "cex_line_order", "cex_set_order", "cex_wake_from_issue", "cex_reserve_counts_p4", "cex_window", "cex_window_depth", "p1_line_sleeper", "p2_set_sleeper", "stash_mode_accept", "credit_return", "arb_weights", "cex_single_reservation", "maint_bound", "part_mode_changes", "stash_quota_hints", "ingress_starvation", "maint_bound_urgent", "random_traffic_full", "victim_quota", "maint_range_edges", "stash_hit_hints", "maint_held_way", "part_commit_atomic", "hint_queue_edge", "in_priority", "victim_tiers_traffic", "trk_commit_load", "data_slot_enables", "data_fill_order", "part_no_allocation", "quota_set_limit", "one_credit_slots", "part_mask_high_ways", "axi_bready_after_reset", "axi_comb_paths", "corner_r_stage", "reset_partial", "axi_id_rotation", "perf_stream_slices", "hint_staged", "ingress_back_to_back"}))
       end_test($sformatf("unknown test %s", test_name));
   end
 
@@ -2334,6 +2336,22 @@ module tb_top;
     wait (test_go);
     if (test_name == "axi_id_rotation") begin
       test_axi_id_rotation();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "hint_staged") begin
+      test_hint_staged();
+      end_test();
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "ingress_back_to_back") begin
+      test_ingress_back_to_back();
       end_test();
     end
   end
