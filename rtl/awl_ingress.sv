@@ -174,7 +174,7 @@ module awl_ingress
   // PICK RESULT
   logic pick_valid;
   logic pick_internal;
-  logic [$bits(pipe_op_t)-1:0] pick_bits;
+  pipe_op_t pick_op;
 
   // RUN ENABLE
   // Nothing is accepted and no credit leaves until the tag initialization walk has ended.
@@ -415,7 +415,7 @@ module awl_ingress
       .i_issue_mt         (issue_mt),
       .i_issue_line       (o_issue_op.line),
       .i_issue_cancel     (issue_cancel),
-      .i_issued           (o_issue_valid),
+      .i_p1_valid         (stage_valid[0]),
       .i_tag_bank_busy    (i_tag_bank_busy),
       .i_tag_bank_stall   (i_tag_bank_stall),
       .i_bank_room        (bank_room),
@@ -466,21 +466,16 @@ module awl_ingress
       .i_urgent       (urgent_vec),
       .i_bank_idle    (bank_idle),
       .i_older        (older),
+      .i_op           (entry_op),
       .i_weight_rd    (i_weight_rd),
       .i_weight_wb    (i_weight_wb),
       .i_weight_st    (i_weight_st),
       .i_weight_mt    (i_weight_mt),
       .o_pick         (pick_vec),
       .o_pick_valid   (pick_valid),
-      .o_pick_internal(pick_internal)
+      .o_pick_internal(pick_internal),
+      .o_pick_op      (pick_op)
   );
-
-  always_comb begin
-    pick_bits = '0;
-    for (int i = 0; i < ENTRIES; i++) begin
-      if (pick_vec[i]) pick_bits |= entry_op[i];
-    end
-  end
 
   awl_ingress_issue #(
       .SETS   (SETS),
@@ -491,7 +486,7 @@ module awl_ingress
       .i_rst_n         (i_rst_n),
       .i_pick          (pick_vec),
       .i_pick_valid    (pick_valid),
-      .i_pick_op       (pipe_op_t'(pick_bits)),
+      .i_pick_op       (pick_op),
       .i_hold          ((held_vec & pick_state_vec) != '0),
       .i_tag_bank_stall(i_tag_bank_stall),
       .i_bank_q_free   (i_bank_q_free),

@@ -93,6 +93,8 @@ module awl_ingress_accept
   logic                   core_err;
   logic     [ LINE_W-1:0] core_line;
   logic     [ENTRIES-1:0] core_class;
+  logic     [ENTRIES-1:0] rd_first;
+  logic     [ENTRIES-1:0] wb_first;
   logic     [ENTRIES-1:0] core_alloc;
   logic     [ENTRIES-1:0] core_same;
   logic     [ENTRIES-1:0] core_pred_cand;
@@ -107,7 +109,12 @@ module awl_ingress_accept
   assign core_misroute = i_misroute_en && (slice_of(core_line) != i_slice_id);
   assign core_err = core_misroute || (i_creq_opcode == OPC_RESERVED);
   assign core_class = core_write ? MASK_WB : MASK_RD;
-  assign core_alloc = entry_vector#(ENTRIES)::lowest(i_free & core_class);
+
+  // The lowest free entry of each class is found from entry state alone, and the opcode only
+  // chooses between the two, so that the opcode decode stays off the priority chain.
+  assign rd_first = entry_vector#(ENTRIES)::lowest(i_free & MASK_RD);
+  assign wb_first = entry_vector#(ENTRIES)::lowest(i_free & MASK_WB);
+  assign core_alloc = core_write ? wb_first : rd_first;
   assign o_acc_core = core_fire ? core_alloc : '0;
   assign core_pred_cand = i_open & i_tail & core_same & core_class;
   assign core_pred_valid = (core_pred_cand != '0) && !core_err;
@@ -217,7 +224,7 @@ module awl_ingress_accept
   assign o_core_line = core_line;
   assign o_core_pred_valid = core_pred_valid;
   assign o_core_pred = core_pred;
-  assign o_core_slot = SLOT_W'(int'(entry_vector#(ENTRIES)::index_of(core_alloc)) - BASE_WB);
+  assign o_core_slot = SLOT_W'(int'(entry_vector#(ENTRIES)::index_of(wb_first)) - BASE_WB);
   assign o_core_push = core_fire && core_write;
   assign o_core_op = core_op;
   assign o_stash_legal = stash_legal;

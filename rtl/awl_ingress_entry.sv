@@ -32,7 +32,7 @@ module awl_ingress_entry
     input logic                  i_issue_mt,
     input logic [    LINE_W-1:0] i_issue_line,
     input logic                  i_issue_cancel,
-    input logic                  i_issued,
+    input logic                  i_p1_valid,
     input logic [ TAG_BANKS-1:0] i_tag_bank_busy,
     input logic [ TAG_BANKS-1:0] i_tag_bank_stall,
     input logic [DATA_BANKS-1:0] i_bank_room,
@@ -134,8 +134,9 @@ module awl_ingress_entry
   logic                           rel_wait_nxt;
   logic                           log_owed_r;
   logic                           log_owed_nxt;
-  logic         [     SHADOW-1:0] shadow_r;  // same line in P1 to P3
+  logic         [     SHADOW-1:0] shadow_r;  // same line in P1 to P3, bit 0 before the P1 valid
   logic         [     SHADOW-1:0] shadow_nxt;
+  logic         [     SHADOW-1:0] shadow;
   logic         [     WAIT_W-1:0] wait_r;
   logic         [     WAIT_W-1:0] wait_nxt;
 
@@ -148,7 +149,12 @@ module awl_ingress_entry
   assign tag_bank = tag_bank_of(op_r.line[SET_IDX_W-1:0], SET_W);
   assign data_bank = data_bank_of(op_r.line[SET_IDX_W-1:0]);
   assign line_hit_now = ORDERED && i_issue_valid && !i_issue_mt && (op_r.line == i_issue_line);
-  assign blocked = (ORDERED && (line_hit_now || (shadow_r != '0) || pred_valid_r)) ||
+
+  // The compare with the issue register is kept whether or not that op issued, and the P1 valid
+  // confirms it a cycle later. This keeps the issue valid, which a stall input drives late, off
+  // the flops of every entry.
+  assign shadow = {shadow_r[SHADOW-1:1], shadow_r[0] && i_p1_valid};
+  assign blocked = (ORDERED && (line_hit_now || (shadow != '0) || pred_valid_r)) ||
       (REQUEST && i_held);
   assign o_eligible = (state_r == E_READY) && !blocked && !i_tag_bank_stall[tag_bank] &&
       i_bank_room[data_bank];
@@ -175,9 +181,12 @@ module awl_ingress_entry
     ans_sent_nxt = ans_sent_r || i_ans_ack;
     rel_wait_nxt = rel_wait_r && !i_release;
     log_owed_nxt = log_owed_r && !i_log_load;
-    shadow_nxt = {shadow_r[SHADOW-2:0], line_hit_now && i_issued};
+    shadow_nxt = {shadow[SHADOW-2:0], line_hit_now};
     wait_nxt = wait_r;
-    if (o_eligible && !i_pick && !wait_r[WAIT_W-1]) begin
+
+    // A pick clears the count in the READY branch below, so the late pick only drives that last
+    // mux and not the increment.
+    if (o_eligible && !wait_r[WAIT_W-1]) begin
       wait_nxt = wait_r + 1'b1;
     end
 

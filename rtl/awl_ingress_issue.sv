@@ -109,7 +109,7 @@ module awl_ingress_issue
 
   function automatic logic [SHADOW-1:0] shadow_of(input logic [LINE_W-1:0] line);
     logic [SHADOW-1:0] hit;
-    hit[0] = o_issue_valid && !issue_mt && (issue_op_r.line == line);
+    hit[0] = issue_valid_r && !issue_mt && (issue_op_r.line == line);
     for (int s = 1; s < SHADOW; s++) begin
       hit[s] = stage_valid_r[s-1] && !stage_mt_r[s-1] && (stage_line_r[s-1] == line);
     end

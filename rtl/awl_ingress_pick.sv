@@ -12,11 +12,12 @@ module awl_ingress_pick
     input logic i_rst_n,
 
     // ENTRY STATE
-    input logic [ENTRIES-1:0]              i_eligible,
-    input logic [ENTRIES-1:0]              i_woken,
-    input logic [ENTRIES-1:0]              i_urgent,
-    input logic [ENTRIES-1:0]              i_bank_idle,
-    input logic [ENTRIES-1:0][ENTRIES-1:0] i_older,      // [i][j] set when j is older than i
+    input logic [ENTRIES-1:0] i_eligible,
+    input logic [ENTRIES-1:0] i_woken,
+    input logic [ENTRIES-1:0] i_urgent,
+    input logic [ENTRIES-1:0] i_bank_idle,
+    input logic [ENTRIES-1:0][ENTRIES-1:0] i_older,  // [i][j] set when j is older than i
+    input pipe_op_t i_op[ENTRIES],
 
     // WEIGHTS
     input logic [WEIGHT_W-1:0] i_weight_rd,
@@ -25,9 +26,10 @@ module awl_ingress_pick
     input logic [WEIGHT_W-1:0] i_weight_mt,
 
     // GRANT
-    output logic [ENTRIES-1:0] o_pick,
-    output logic               o_pick_valid,
-    output logic               o_pick_internal
+    output logic     [ENTRIES-1:0] o_pick,
+    output logic                   o_pick_valid,
+    output logic                   o_pick_internal,
+    output pipe_op_t               o_pick_op
 );
 
   localparam int SHARED = 4;  // RD, WB, ST and MT share by weight
@@ -53,38 +55,36 @@ module awl_ingress_pick
   endfunction
 
   logic [CLASSES-1:0][ENTRIES-1:0] class_cand;
-  logic [CLASSES-1:0][ENTRIES-1:0] class_tier;
   logic [CLASSES-1:0]              class_has;
-  logic [ENTRIES-1:0]              tier_all;
+  logic [ENTRIES-1:0][ENTRIES-1:0] ahead;  // [i][j] set when j goes before i in their class
   logic [ENTRIES-1:0]              class_first;
   logic [ENTRIES-1:0]              urgent_set;
   logic [ENTRIES-1:0]              urgent_first;
 
-  // ORDER WITHIN A CLASS
-  // Woken entries go ahead of new ones, and within that tier an entry on an idle tag bank goes
-  // ahead of one whose bank has a row write waiting.
   always_comb begin
     for (int c = 0; c < CLASSES; c++) begin
-      logic [ENTRIES-1:0] woken;
-      logic [ENTRIES-1:0] tier;
-      logic [ENTRIES-1:0] idle;
       class_cand[c] = i_eligible & members(c);
-      class_has[c] = |class_cand[c];
-      woken = class_cand[c] & i_woken;
-      tier = (woken != '0) ? woken : class_cand[c];
-      idle = tier & i_bank_idle;
-      class_tier[c] = (idle != '0) ? idle : tier;
+      class_has[c]  = |class_cand[c];
     end
   end
 
-  always_comb begin
-    tier_all = '0;
-    for (int c = 0; c < CLASSES; c++) tier_all |= class_tier[c];
+  // ORDER WITHIN A CLASS
+  // Woken entries go ahead of new ones, then entries whose tag bank is idle, then older ones. The
+  // order of two entries does not depend on which others are eligible, so it is found for every
+  // pair beside the eligibility, and the first entry of a class takes a single reduction.
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_ahead_row
+    for (genvar j = 0; j < ENTRIES; j++) begin : g_ahead_col
+      if ((i != j) && (class_index(i) == class_index(j))) begin : g_pair
+        assign ahead[i][j] = (i_woken[j] != i_woken[i]) ? i_woken[j] :
+            (i_bank_idle[j] != i_bank_idle[i]) ? i_bank_idle[j] : i_older[i][j];
+      end else begin : g_none
+        assign ahead[i][j] = 1'b0;
+      end
+    end
   end
 
   for (genvar i = 0; i < ENTRIES; i++) begin : g_first
-    localparam logic [ENTRIES-1:0] SAME_CLASS = members(class_index(i));
-    assign class_first[i]  = tier_all[i] && ((i_older[i] & SAME_CLASS & tier_all) == '0);
+    assign class_first[i]  = i_eligible[i] && ((ahead[i] & i_eligible) == '0);
     assign urgent_first[i] = urgent_set[i] && ((i_older[i] & urgent_set) == '0);
   end
 
@@ -149,6 +149,31 @@ module awl_ingress_pick
 
   assign o_pick_valid = (o_pick != '0);
 
+  // PICKED OPERATION
+  // The op of the first entry of every class and of the oldest urgent entry is selected while the
+  // grant is still being decided, and the grant then only chooses among those.
+  logic [         CLASSES-1:0][$bits(pipe_op_t)-1:0] class_op;
+  logic [$bits(pipe_op_t)-1:0]                       urgent_op;
+
+  always_comb begin
+    class_op  = '0;
+    urgent_op = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (class_first[i]) class_op[class_index(i)] |= i_op[i];
+      if (urgent_first[i]) urgent_op |= i_op[i];
+    end
+  end
+
+  always_comb begin
+    if (class_has[4]) begin
+      o_pick_op = pipe_op_t'(class_op[4]);
+    end else if (urgent_set != '0) begin
+      o_pick_op = pipe_op_t'(urgent_op);
+    end else begin
+      o_pick_op = pipe_op_t'(class_op[grant_class]);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       current_r <= '0;
@@ -180,6 +205,45 @@ module awl_ingress_pick
   endproperty
   assert property (p_pick_when_any)
   else $error("awl_ingress_pick: eligible entries left without a grant");
+
+  logic [$bits(pipe_op_t)-1:0] check_pick_op;
+
+  always_comb begin
+    check_pick_op = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (o_pick[i]) check_pick_op |= i_op[i];
+    end
+  end
+
+  // The first entry of each class, found tier by tier
+  logic [ENTRIES-1:0] check_tier;
+  logic [ENTRIES-1:0] check_first;
+
+  always_comb begin
+    check_tier = '0;
+    for (int c = 0; c < CLASSES; c++) begin
+      logic [ENTRIES-1:0] tier;
+      logic [ENTRIES-1:0] idle;
+      tier = ((class_cand[c] & i_woken) != '0) ? (class_cand[c] & i_woken) : class_cand[c];
+      idle = tier & i_bank_idle;
+      check_tier |= (idle != '0) ? idle : tier;
+    end
+    for (int i = 0; i < ENTRIES; i++) begin
+      check_first[i] = check_tier[i] && ((i_older[i] & members(class_index(i)) & check_tier) == '0);
+    end
+  end
+
+  property p_class_first;
+    @(posedge i_clk) disable iff (!i_rst_n) class_first == check_first;
+  endproperty
+  assert property (p_class_first)
+  else $error("awl_ingress_pick: first entry of a class out of tier or age order");
+
+  property p_pick_op;
+    @(posedge i_clk) disable iff (!i_rst_n) o_pick_op == pipe_op_t'(check_pick_op);
+  endproperty
+  assert property (p_pick_op)
+  else $error("awl_ingress_pick: picked op is not the op of the picked entry");
 `endif
 
 endmodule

@@ -92,16 +92,18 @@ module awl_ingress_resv
   localparam int P3 = 2;
   localparam int P4 = 3;
 
-  logic       [ENTRIES-1:0] p2_older;
-  logic       [ENTRIES-1:0] p3_entry;
-  logic       [ENTRIES-1:0] p4_entry;
-  logic       [ENTRIES-1:0] waiting_trk;
-  logic       [ENTRIES-1:0] waiting_wb;
-  logic                     kept_trk;
-  logic                     kept_wb;
-  logic                     trk_take_older;
-  logic                     wb_take_older;
-  resv_rank_t               rank_r;
+  logic       [   ENTRIES-1:0] p2_older;
+  logic       [   ENTRIES-1:0] p3_entry;
+  logic       [   ENTRIES-1:0] p4_entry;
+  logic       [   ENTRIES-1:0] waiting_trk;
+  logic       [   ENTRIES-1:0] waiting_wb;
+  logic       [RESV_CNT_W-1:0] waiting_trk_count;
+  logic       [RESV_CNT_W-1:0] waiting_wb_count;
+  logic                        kept_trk;
+  logic                        kept_wb;
+  logic                        trk_take_older;
+  logic                        wb_take_older;
+  resv_rank_t                  rank_r;
 
   assign p2_older = i_stage_valid[P2] ? i_older[i_stage_idx[P2]] : '0;
   assign p3_entry = ENTRIES'(i_stage_valid[P3]) << i_stage_idx[P3];
@@ -113,12 +115,17 @@ module awl_ingress_resv
   assign kept_trk = ((p2_older & i_commit_ret & i_hold_trk) != '0) || trk_take_older;
   assign kept_wb = ((p2_older & i_commit_ret & i_hold_wb) != '0) || wb_take_older;
 
+  assign waiting_trk_count = count_ones(waiting_trk);
+  assign waiting_wb_count = count_ones(waiting_wb);
+
+  // The late bit chooses between the count and the count plus one, so that the commit passes a
+  // mux rather than the carry chain of the population count.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rank_r <= '0;
     end else begin
-      rank_r.trk    <= count_ones(waiting_trk) + RESV_CNT_W'(kept_trk);
-      rank_r.wb     <= count_ones(waiting_wb) + RESV_CNT_W'(kept_wb);
+      rank_r.trk    <= kept_trk ? waiting_trk_count + RESV_CNT_W'(1) : waiting_trk_count;
+      rank_r.wb     <= kept_wb ? waiting_wb_count + RESV_CNT_W'(1) : waiting_wb_count;
       rank_r.trk_p4 <= ((p2_older & p3_entry & i_hold_trk) != '0);
       rank_r.wb_p4  <= ((p2_older & p3_entry & i_hold_wb) != '0);
     end
