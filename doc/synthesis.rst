@@ -79,16 +79,22 @@ endpoint is unconstrained or if a figure is missing from the log. Gates lose the
 in technology mapping, so only the worst path, the failing endpoints, flops and macros are
 grouped by unit.
 
-``make pnr`` takes the eight units in turn, and ``make pnr-<module>`` takes one unit or
-sub-module. Each is synthesized first. A top over 60,000 cells stops there with a message that
-it must be laid out by its sub-modules, and so does a synthesis report without a cell count.
+``make pnr`` takes the units in turn, and ``make pnr-<module>`` takes one unit or sub-module.
+Each is synthesized first. A top over 60,000 cells stops there with a message that it must be
+laid out by its sub-modules, and so does a synthesis report without a cell count.
 ``make pnr-synth-<module>`` runs only this step. A top under the limit goes through the flow's
-``finish`` target, and then ``syn/pnr_report.tcl`` loads the final database with the extracted
+``grt`` target with every thread of the machine (``PNR_CORES``, ``nproc`` by default) and its
+``finish`` target with at most four threads (``PNR_ROUTE_CORES_MAX``), because detailed routing
+holds the most memory. Then ``syn/pnr_report.tcl`` loads the final database with the extracted
 parasitics and fails the layout unless:
 
 - every signal net with two or more pins has a wire,
 - the router's final DRC report is empty,
 - worst setup and hold slack are zero or more at the WC and at the BC corner.
+
+``make pnr`` goes on to the next unit after a failure. It writes each unit's output to
+``build/pnr/<unit>.log``, prints the cell count, routing and slack lines of each report, and fails
+at the end if any unit failed.
 
 Constraints
 ===========
