@@ -142,8 +142,8 @@ PNR_MAX_CELLS := 60000
 PNR_ARGS = DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(BUILD_DIR)/pnr/$*) \
 	AWL_SETS=256 AWL_TOP=$*
 
-# Detailed routing of awl_mshr peaked at 17.8 GB with four threads, so routing takes at most four
-# threads to stay within a 24 GB machine. A unit can set a lower cap.
+# No unit has been routed with more than four threads, and awl_mshr peaked at 17.8 GB with four, so
+# detailed routing takes at most four threads. A unit can set a lower cap.
 PNR_ROUTE_CORES_MAX = 4
 pnr_route_cores = $(shell n=$(PNR_CORES); m=$(or $(PNR_ROUTE_CORES_$*),$(PNR_ROUTE_CORES_MAX)); \
 	echo $$(( n < m ? n : m )))

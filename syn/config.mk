@@ -48,7 +48,9 @@ export ADDITIONAL_LEFS = $(foreach macro,$(AWL_MACROS),$(PLATFORM_DIR)/lef/$(mac
 export ADDITIONAL_LIBS = $(foreach macro,$(AWL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 # Channels between macros must take a clock buffer. With a 2 um halo the macro placer packed
 # the banks of awl_data_bank along one edge with gaps too narrow for any cell.
-export MACRO_PLACE_HALO = 7 7
+# The 28 register files of awl_ingress are 6 x 17 um, so a 7 um halo would triple their area.
+AWL_MACRO_HALO_awl_ingress = 2 2
+export MACRO_PLACE_HALO = $(or $(AWL_MACRO_HALO_$(AWL_TOP)),7 7)
 export GDS_ALLOW_EMPTY = fake.*
 
 # CORNERS
@@ -71,12 +73,15 @@ export SETUP_SLACK_MARGIN = $(or $(AWL_SETUP_MARGIN_$(AWL_TOP)),0)
 # FLOORPLAN AND PLACEMENT
 # awl_data_rsp has about one port per cell, so its die is sized for its pins.
 AWL_UTILIZATION_awl_data_rsp = 8
-# The line buffer RAMs of awl_data_fill (24), awl_data_store (14) and awl_ingress (28) with their
-# 7 um halos take more area than a die sized at 40% holds (MPL-0065 and MPL-0040), so these dies
-# are sized for the halos.
+# The line buffer RAMs of awl_data_fill (24) and awl_data_store (14) with their 7 um halos take
+# more area than a die sized at 40% holds (MPL-0065 and MPL-0040), so these dies are sized for the
+# halos.
 AWL_UTILIZATION_awl_data_fill = 18
 AWL_UTILIZATION_awl_data_store = 18
-AWL_UTILIZATION_awl_ingress = 25
+# Detailed routing takes about 0.9 GB per 1,000 um2 of die, so awl_ingress, whose 28 register files
+# had needed a die at 25% with 7 um halos, has 2 um halos and a die at 50%. At 45% the power grid
+# could not repair the channels between them (PDN-0179).
+AWL_UTILIZATION_awl_ingress = 50
 # At 40% the router left awl_mshr with 3,141 violations after three passes, so its die is sized
 # at 30% to give the router more room.
 AWL_UTILIZATION_awl_mshr = 30
