@@ -5,10 +5,11 @@ Synthesis and layout note
 The slice is built for ASAP7 at 480 MHz (2,083 ps) with the stock OpenROAD flow, from one flow
 configuration (``syn/config.mk``) and one SDC (``syn/constraint.sdc``). ``make synth``
 synthesizes and times the full 2 MiB slice. ``make pnr`` lays out the 256 KiB build
-(``SETS = 256``) unit by unit. The whole slice at 256 sets is 349,602 cells in this release
-(``make netlist-check``), and the specification lets a block past 40,000 cells be laid out by units or at reduced sizes. A unit
+(``SETS = 256``) unit by unit. The whole slice at 256 sets was 354,399 cells before the timing changes of this
+release (``make netlist-check``, not run again since), and the specification lets a block past 40,000 cells be laid out by units or at reduced sizes. A unit
 must still fit one layout on a 24 GB machine, which is about 60,000 ASAP7 cells, so a unit past
-that is laid out by its sub-modules.
+that is laid out by its sub-modules. Detailed routing also limits the die to about 150 um square
+on such a machine (section "Detailed routing memory").
 
 Flow
 ====
@@ -266,6 +267,15 @@ mapping with a 2,083 ps target. It gave the same netlist size and the same slack
      - 478,760
      - 48,503 in the units
      - 484
+   * - thirteenth, hint stage of ``awl_stash``, shorter paths of ``awl_tagpipe`` and
+       ``awl_ingress``
+     - 0 (worst slack +53)
+     - 0
+     - none
+     - -7
+     - 481,384
+     - 48,683 in the units
+     - 484
 
 The fifth run timed the RTL with the line buffers in RAM, each line buffer one RAM with a per-bit
 write mask that selected the beat. The beat flop then drove the write mask of every macro column:
@@ -387,9 +397,9 @@ delay and once in the netlist, so the SDC now gives the reset the 600 ps of the 
 (section "Constraints"). The eleventh run, on the same RTL with that SDC, had no failing endpoint
 at either corner (worst +101 ps, in ``awl_ingress``).
 
-The twelfth run times the RTL of this release, in which ``awl_axi`` gives read IDs in rotation and
+The twelfth run timed the RTL before the timing changes of this release, in which ``awl_axi`` gives read IDs in rotation and
 keeps whole tracker numbers per ID, and each tracker of ``awl_mshr`` keeps the read ID of its
-fill. It has no failing endpoint at either corner. The worst path per unit:
+fill. It had no failing endpoint at either corner. The worst path per unit:
 
 .. list-table::
    :header-rows: 1
@@ -440,6 +450,57 @@ an entry there (+101 ps) and ends at the state of an entry here (+35 ps), from t
 the difference lies in how the synthesis mapped the logic of the whole slice. The reset gates sit
 in ``awl_top``, so no unit layout contains them, and this run times the reset tree as synthesis
 built it, before placement (README, known issues).
+
+The thirteenth run times the RTL of this release, with the hint stage of ``awl_stash`` and the
+shorter paths of ``awl_tagpipe`` and ``awl_ingress`` (section "Timing repairs" below). It has no
+failing endpoint at either corner. The worst path per unit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Slack (ps)
+     - Flops
+     - Path
+   * - ``awl_axi``
+     - 559
+     - 2,509
+     - ``i_axi_rid`` to a read ID tracker FIFO count
+   * - ``awl_cfg``
+     - 214
+     - 918
+     - ``i_apb_paddr`` to the table write strobe
+   * - ``awl_data``
+     - 208
+     - 18,519
+     - the load flag of a bank to the slot release
+   * - ``awl_ingress``
+     - 359
+     - 7,124
+     - the load flag of a data bank to the read address of a write-data register file
+   * - ``awl_mshr``
+     - 53
+     - 6,559
+     - tracker state to the write mask of the reader RAM
+   * - ``awl_part``
+     - 640
+     - 2,240
+     - tracker state to the occupancy counters
+   * - ``awl_stash``
+     - 939
+     - 2,425
+     - tracker state to a pending hint
+   * - ``awl_tagpipe``
+     - 606
+     - 8,389
+     - the P3 newest-entry flag to the P4 row
+   * - output ports
+     - 156
+     -
+     - ``i_rst_n`` through the reset gate to ``o_apb_pslverr``
+
+The RTL of ``awl_mshr`` did not change since the twelfth run, in which the same path had +320 ps,
+so the difference lies in how the synthesis mapped the whole slice.
 
 Worst setup path ending in each unit in the second run:
 
@@ -697,223 +758,135 @@ layouts). ``awl_tagpipe_decide`` and
 Unit layouts
 ------------
 
-Each unit is laid out alone at 256 sets through the flow's ``finish`` target with ``AWL_TOP``
-set to the unit, ``AWL_SETS=256`` and two threads, and then checked by ``syn/pnr_report.tcl``.
-Slack is after routing with extracted parasitics and a propagated clock. The die of
-``awl_data_rsp`` is sized for its pins, so the flow filled it with 22,619 decap cells. The report of
-that run counted them (29,542 cells). The table gives the count without them, read from the
-routed database, and ``syn/pnr_report.tcl`` now leaves decaps out with taps and fillers.
+Each unit is laid out alone at 256 sets with ``AWL_TOP`` set to the unit and ``AWL_SETS=256``,
+and then checked by ``syn/pnr_report.tcl``. Slack is after routing with extracted parasitics and a
+propagated clock. Cell counts leave out taps, fillers and decaps (the die of ``awl_data_rsp`` is
+sized for its pins, so the flow fills it with about 22,600 decaps). The last column says on which
+RTL and settings each figure was taken. Units whose row says "earlier run" were not laid out again
+after the changes of this release to ``syn/config.mk``, the Makefile, ``awl_stash``,
+``awl_tagpipe`` and ``awl_ingress``. None of those changes touches their RTL, their die or their
+setup margin.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Cells after layout, without taps and fillers
-     - Unrouted nets
-     - Router DRC
+     - Cells after layout
      - WC setup / hold (ps)
      - BC setup / hold (ps)
      - Result
-     - Run time
+     - Run
    * - ``awl_cfg``
      - 6,903
-     - 0
-     - 0
      - 162 / 108
      - 316 / 42
-     - passed
-     - not recorded
+     - passed, no unrouted net, no DRC
+     - earlier run, laid out with an earlier SDC that measured port delays from ``i_clk`` and timed
+       again with the current SDC. It still carries the 650 hold buffers of that run.
    * - ``awl_axi``
      - 13,166
-     - 0
-     - 0
      - 296 / 42
      - 790 / 32
-     - passed
-     - 84 minutes with three threads, of which detailed routing 62, beside a full-size synthesis,
-       the netlist checks, the ``awl_mshr`` layout and test builds
+     - passed, no unrouted net, no DRC
+     - earlier run on the RTL of this release, three threads, 84 minutes
    * - ``awl_stash``
-     -
-     -
-     - 7,467 after the first detailed routing pass, 1,641 after the second
-     - +26.9 setup after clock tree synthesis, +0.55 after global routing
-     -
-     - stopped in detailed routing three times, the third in its third pass
-     - 3.5 hours for the third run up to that point on a loaded machine
+     - 14,193
+     - 511 / 91
+     - 718 / 48
+     - passed, no unrouted net, no DRC
+     - this release, with the hint stage and a 50 ps setup margin
    * - ``awl_part``
+     - 21,600
+     - 50 / 81
+     - 438 / 42
+     - passed, no unrouted net, no DRC
+     - this release, die at 30%, 71 minutes of detailed routing with three threads at 8.4 GB
+   * - ``awl_tagpipe``
+     - 
+     - +28.6 setup after global routing on the RTL before its one-hot selects, -270.2 on the RTL of this release
      -
-     -
-     - 8,108 after the first detailed routing pass, 3,199 at 80% of the second
-     - +100.7 setup after clock tree synthesis, +69.2 after global routing
-     -
-     - stopped in detailed routing twice, the second time in its second pass
-     - more than 2 hours each on a loaded machine
-   * - ``awl_data_bank``
-     -
-     -
-     -
-     - +104.9 setup after clock tree synthesis, +95.5 after global routing
-     -
-     - first run stopped in clock tree synthesis (DPL-0036), second stopped in detailed routing,
-       third killed by the out-of-memory handler in detailed routing at 13.9 GB
-     - about 2 hours up to detailed routing
-   * - ``awl_mshr``, third run, die at 30%
+     - failed, detailed routing killed by the out-of-memory handler
+     - this release, die at 30% (296 um), four threads; killed at 23.8 GB at 10% of the first routing pass. The run before, on the earlier RTL, was stopped at 11.0 GB in the same pass
+   * - ``awl_mshr``
      - 45,997
-     - 0
-     - 0
      - 84 / 56
      - 763 / 21
-     - passed, after eight detailed routing passes (16,519, 2,859, 2,359, 91, 5, 3, 3, then 0
-       violations)
-     - 3 hours 25 minutes from synthesis with four threads, of which detailed routing 2 hours 8
-       minutes at a peak of 17.8 GB, beside a full-size synthesis, the ``awl_axi`` layout, the
-       netlist checks, test runs and a CI run
-   * - ``awl_mshr``, first two runs, die at 40%
-     -
-     -
-     - 3,796 at 30% of the first detailed routing pass of the first run, 18,252 after the first
-       pass of the second run, 3,852 after the second and 3,141 after the third
-     - +150.9 setup after clock tree synthesis, +84.6 after global routing (first run)
-     -
-     - first run stopped in detailed routing at 11.1 GB to free memory, second stopped in its
-       fourth pass at a peak of 16.6 GB
-     - first run 2.5 hours up to that point on a loaded machine, second run 1.5 hours to the end of
-       global routing and 97 minutes in detailed routing
-   * - ``awl_tagpipe``
-     -
-     -
-     -
-     - -97.2 setup after detailed placement, +0.9 after clock tree synthesis (first run), +1.2
-       after the repair of global routing (second run), with +21 hold
-     -
-     - first run stopped in global routing to free memory. Second run stopped at the end of
-       global routing, before detailed routing, to leave memory for ``awl_mshr`` and a CI run
-     - second run 2.2 hours to that point on a loaded machine, of which global routing, with its
-       overflow iterations, 1.5 hours
-   * - ``awl_data_rsp``
-     - 6,923
-     - 0
-     - 0
-     - 180 / 48
-     - 321 / 31
-     - passed (second run; the first stopped in pin placement, PPL-0024)
-     - 45 minutes of flow steps on a loaded machine
+     - passed, no unrouted net, no DRC after eight routing passes
+     - earlier run, die at 30%, on the RTL of this release less one comment and one assertion,
+       3 hours 25 minutes with four threads, detailed routing at 17.8 GB
    * - ``awl_ingress``
+     - INGRESS_CELLS
+     - INGRESS_WC
+     - INGRESS_BC
+     - INGRESS_RESULT
+     - INGRESS_RUN
+   * - ``awl_data_bank``
      -
+     - +94.8 setup and +23.5 hold after global routing
      -
-     -
-     - -84.2 setup after detailed placement (TNS -3,699), before the repair of clock tree synthesis
-     -
-     - second run stopped in clock tree synthesis to free memory for two detailed routes (the
-       first stopped in macro placement)
-     - about 80 minutes up to that point on a loaded machine
-   * - ``awl_data_fill``, first two runs
-     -
-     -
-     - 1,650 at 90% of the first detailed routing pass, 2,900 after the first pass of the second
-       run
-     - +0.4 setup after clock tree synthesis
-     -
-     - first run killed by the out-of-memory handler at 11.1 GB at 90% of the first detailed
-       routing pass, second run (hold repaired to 20 ps) lost when the machine was stopped in
-       its second pass
-     - first pass of detailed routing about 35 minutes on a loaded machine
-   * - ``awl_data_fill``, third run
+     - failed, detailed routing killed by the out-of-memory handler
+     - this release (RTL unchanged), die at 40%; killed at 19.1 GB at 20% of the first routing pass
+       with one thread, and at 19.0 GB with two
+   * - ``awl_data_fill``
      - 16,155
-     - 0
-     - 0
      - 33 / 68
      - 330 / 23
-     - passed, after four detailed routing passes (2,900, 244, 107, then 0 violations)
-     - 87 minutes from synthesis with four threads on a loaded machine, of which global routing
-       11 minutes and detailed routing 65 minutes, at a peak of 12.2 GB
-   * - ``awl_data_store``, first run
-     - 11,241
-     - 0
-     - 0
-     - 386 / 23
-     - 661 / -1
-     - failed on hold at BC by 1 ps (TNS -4 ps), from an input port to a RAM write data pin
-     - about 75 minutes of flow steps on a loaded machine
-   * - ``awl_data_store``, second run, hold repaired to 20 ps
+     - passed, no unrouted net, no DRC
+     - earlier run, four threads, detailed routing at 12.2 GB
+   * - ``awl_data_store``
      - 11,889
-     - 0
-     - 0
      - 385 / 43
      - 660 / 12
-     - passed
-     - 96 minutes of flow steps from synthesis on a loaded machine, 47 of them in detailed
-       routing at 8.4 GB
+     - passed, no unrouted net, no DRC
+     - earlier run, detailed routing at 8.4 GB
+   * - ``awl_data_rsp``
+     - 6,923
+     - 180 / 48
+     - 321 / 31
+     - passed, no unrouted net, no DRC
+     - earlier run
 
-The last runs laid out ``awl_data_fill``, ``awl_tagpipe`` and ``awl_mshr`` together, with four,
-two and two threads, beside test builds and a CI run. ``awl_data_fill`` passed on its third run,
-with the die and hold margin of the second. Its detailed routing peaked at 12.2 GB and converged in
-four passes. ``awl_tagpipe`` spent 1.5 hours in global routing, most of it in overflow
-iterations, and met setup by 1.2 ps after the repair of global routing. It was stopped there,
-because its detailed routing would not have fitted in memory beside that of ``awl_mshr``.
-``awl_mshr`` ended the first pass of detailed routing with 18,252 violations, six times as many
-as ``awl_data_fill``, and peaked at 16.6 GB with six threads. The router then took off about a
-fifth of the violations per pass (3,852 and 3,141 after the second and third), and the run was
-stopped in its fourth pass. Each of the three was laid out while other jobs ran, and until its
-scheduling group was given a higher priority a layout got about one core of the four it asked
-for.
+Detailed routing memory
+~~~~~~~~~~~~~~~~~~~~~~~
 
-``awl_axi`` was laid out again with the read IDs in rotation (``make pnr-awl_axi``), with the SDC
-of this release. The whole tracker numbers in its read ID FIFOs and the ID counter took it from
-11,904 to 13,166 cells after layout (12,438 from synthesis). Its worst setup path is 296 ps at WC,
-and detailed routing converged in five passes (2,963, 285, 123, 5, then 0 violations). The layout
-before, with the R input stage and the earlier reset budget, had 383 ps at WC and 671 ps at BC. The
-units other than ``awl_axi`` and ``awl_mshr`` were laid out before the R stage and the reset gates.
-Their RTL did not change, and the gates sit in ``awl_top``, which no unit layout contains.
+The detailed router's memory grows with the die area rather than with its threads. ``awl_stash``
+(75 um die) peaked at 5.4 GB and ``awl_part`` (98 um) at 8.4 GB, about 0.9 GB per 1,000 um2 of
+die. ``awl_data_bank`` (269 um) reached 6.3 GB at 10% of its first pass and 17.3 GB at 20% with
+one thread, the same as with two threads (6.4 and 17.5 GB), and ``awl_tagpipe`` (296 um) 11.0 GB at
+10% with two threads. On a 24 GB machine a die of more than about 150 um square does not finish
+detailed routing. The die of ``awl_data_bank`` is set by its RAM macros, which take 22,344 um2 of
+its 28,453 um2. At 60% utilization the macro placer found no tiling for them (MPL-0003), so it
+stays at 40%. The design area of ``awl_tagpipe`` alone is 25,881 um2, so no die
+that holds it can be routed on this machine, and its large sub-modules (``awl_tagpipe_decide`` and
+``awl_tagpipe_keys``) have no clock to lay out alone.
 
-Earlier runs laid out ``awl_data_fill`` and ``awl_data_store`` two at a time with three
-threads each, beside a full-size synthesis, the netlist checks, a CI run and test builds. Both
-dies are sized at 18% for their RAM halos, and macro placement passed. The first
-``awl_data_store`` layout routed with no violation and met setup at both corners, but failed hold
-at BC by 1 ps on a path from ``i_wr_data`` to a RAM write data pin, after hold had been repaired
-to 0 ps before routing. With ``HOLD_SLACK_MARGIN = 20`` in ``syn/config.mk`` the second run,
-from clock tree synthesis on, passed with 12 ps of hold slack at BC. Detailed routing needed
-8.4 GB for ``awl_data_store`` and more than 11 GB for ``awl_data_fill``, whose first run the
-out-of-memory handler killed at 11.1 GB. ``awl_ingress`` (53,904 cells from synthesis, 28 macros) passed macro
-placement at 25% and was stopped in clock tree synthesis to leave memory for the two routes.
+Timing repairs
+~~~~~~~~~~~~~~
 
-The first ``awl_data_bank`` layout failed in clock tree synthesis. The macro placer had packed
-the eight ``fakeram7_256x256`` macros of the bank along the bottom edge with the default 2 um
-halo, and a ``BUFx24`` leaf buffer placed at their clock pins found no legal site within reach,
-because the gaps between the macros were narrower than the cell. The halo is now 7 um. The first
-``awl_data_rsp`` layout failed in pin placement, because its 3,467 ports did not fit on the
-161 um perimeter of a die sized at 40% utilization for its 3,776 cells. Its die is now sized at
-8% (``AWL_UTILIZATION_awl_data_rsp`` in ``syn/config.mk``). The second layouts of ``awl_stash``
-and ``awl_data_bank`` were stopped in detailed routing, after about two hours, so that the CI run
-had the machine.
+The tightest paths of three units were cut in the RTL, and their layouts repair setup with a
+margin (``AWL_SETUP_MARGIN_<unit>`` in ``syn/config.mk``):
 
-The last runs went four at a time, with two or three threads each, beside a full-size
-synthesis, the netlist checks and a CI run. Detailed routing needed 6 to 7 GB for ``awl_stash``
-and ``awl_part``, 11.1 GB for ``awl_mshr`` before it was stopped in its first pass, and 13.9 GB
-for ``awl_data_bank``, whose third run the out-of-memory handler killed. The router had not
-converged on any of them when the runs were stopped: ``awl_stash`` went from 7,467 violations
-after its first pass to 1,641 after its second, at about an hour per pass. On this machine one
-of the larger units must be routed alone, with the others waiting.
-
-``awl_stash`` and ``awl_part`` were first laid out two at a time with two threads each, on a machine
-shared with other builds (load average near 30 on 8 cores), which is why global routing alone
-took about an hour. The tight path of ``awl_stash`` starts at the ``i_slot_release_slot`` port,
-which has a 600 ps input budget, and runs through the slot release and the hint queue line match
-into ``queue_r``, about 1,470 ps of logic and wire. An earlier layout of the same unit had +0.5 ps
-at the same stage.
-
-``awl_cfg`` was laid out with an earlier SDC that measured port delays from ``i_clk``. Its
-routed database was then timed with the current SDC, which gives the slack in the table. Under
-the earlier SDC hold was 20 ps (WC) and 16 ps (BC), and the layout still carries the 650 hold
-buffers that clock tree synthesis inserted for it.
-
-The first layout of ``awl_axi`` used the same earlier SDC and stopped in clock tree synthesis.
-1,454 port-to-flop endpoints, mostly the 256-bit R, W and line store buses, failed hold by up to
-118 ps, and hold repair stopped at its buffer limit after 1,946 buffers. The clock reference was
-added to the SDC for this reason. With it, the second layout found no hold violation in clock
-tree synthesis and passed. Its worst setup path is the ``i_axi_rid`` to ``o_axi_rready`` path
-that fails in the full-size synthesis. Alone, after sizing and with a smaller load, it meets
-timing with 80 ps to spare.
+- ``awl_stash`` had about 1,470 ps of logic and wire from the ``i_slot_release_slot`` port
+  (600 ps input budget) through the pending hint read and the line match into the hint queue. It
+  was +0.55 ps after global routing and negative after detailed routing. The released hint now
+  goes through a stage register before the match (stash and partition note, section "Hint
+  queue"). Synthesized alone, its worst slack went from 497 to 583 ps with an ideal clock, and the
+  path from the slot port from 497 to 946 ps.
+- ``awl_tagpipe`` had +1.2 ps after global routing, on the P3 forwarding, pick and state parity
+  path into ``p4_row_r``. The P3 select, the pick and the replay check now work on one-hot
+  selects (tag pipeline note, section "Timing"). Its worst slack alone went from 273.8 to
+  328.6 ps with an ideal clock, and from the same P3 start to ``p4_row_r`` from 278.5 to 435.7 ps.
+  In its layout the worst path after global routing became the one from the ``i_trk_free`` port
+  to the ``o_commit`` port (-270.2 ps). That path has only the 883 ps that the two 600 ps port
+  budgets leave, and on a 296 um die its pins and logic sit far apart. The layout of the earlier
+  RTL met it, with +28.6 ps on the P3 path.
+- ``awl_ingress`` had +35 ps in the full-size synthesis, from ``i_creq_opcode`` to the state of an
+  entry, and its layout ended global routing at -10.7 ps. The lowest free entry of each class is
+  now found from the entry state alone and the opcode only chooses between the two, the same-line
+  shadow of an entry takes the issue compare whether or not the op issued and the P1 valid
+  confirms it a cycle later, and the order within a class is found for every pair of entries
+  beside the eligibility (ingress note). The full-size synthesis now gives ``awl_ingress`` +359 ps,
+  and its layout ended global routing at +30.5 ps, on the 50% die with 2 um halos.
 
 Netlist checks
 ==============
@@ -966,12 +939,14 @@ delays and events.
 Figures
 -------
 
-``make netlist-check`` on the RTL of this release, with read IDs in rotation, synthesized the
+``make netlist-check`` on the RTL before the timing changes of this release (hint stage of
+``awl_stash``, shorter paths of ``awl_tagpipe`` and ``awl_ingress``), with read IDs in rotation,
+synthesized the
 256-set slice to 354,399 cells, and all 75 cell types of the netlist gave the same outputs on both
 sets of cell models. That run took its testbench from the same tree, in which the reference model
 still checked ``ARID`` against the tracker number mod 16, so ``smoke_paths`` on the netlist failed
 on that check alone (15 ARs, each with the ID of the rotation) and the start from X passed. We then
-ran ``dv/netlist/run.sh`` on the same netlist from the tree of this release, whose model checks the
+ran ``dv/netlist/run.sh`` on the same netlist from a later tree, whose model checks the
 rotation, and it printed PASS for all three checks, beside the ``awl_mshr`` layout and test runs on
 8 cores. The RTL of the two trees differs only in assertions and comments. The first figures
 column is that run. The second is the run on the RTL before the R input stage and the reset gates
