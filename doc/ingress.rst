@@ -413,6 +413,25 @@ credit change does not touch. ``scripts/synth_timing.tcl`` stops at its section 
 unit when the top is ``awl_ingress``, because it looks for instances ``u_core.*`` that this top
 does not have, so the paths above were reported with ``report_checks`` on the same netlist.
 
+The full-size synthesis then put the worst path of the slice in this unit, from ``i_creq_opcode``
+to the state of an entry (+35 ps in the twelfth ``make synth``), and the layout of the unit ended
+global routing at -10.7 ps. Three changes take the late inputs off the long chains:
+
+- The lowest free entry of each core class is found from the free vector alone, and the opcode
+  only chooses between the read and the write-back candidate. The slot of a write is taken from
+  the write-back candidate.
+- The same-line shadow of an entry takes the compare with the issue register whether or not that
+  op issued, and the P1 valid confirms bit 0 a cycle later (``shadow``), so the issue valid, which
+  a stall drives late, no longer reaches the state of every entry.
+- The pick finds the order of every pair of entries of a class (woken first, then idle tag bank,
+  then older) beside the eligibility, so that the first entry of a class is one reduction over the
+  eligible entries ahead of it.
+
+The cycles seen at the ports are unchanged. In the thirteenth ``make synth`` the worst path ending
+in the unit has +359 ps, and the layout ended global routing at +30.5 ps, with the 30 ps setup
+margin of ``syn/config.mk``. The whole test list passed on this RTL, without coverage
+(244 runs), before the merge.
+
 Verification status
 ===================
 
