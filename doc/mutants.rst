@@ -230,6 +230,17 @@ were killed again, ``M25`` and ``M30`` by ``credits_classes`` (seed 1, small) an
 baseline. Both tests passed on this RTL in the last ``.ci/run`` (top-level test plan, section
 "Run time").
 
+The timing changes of this release moved seven rows, with their text unchanged. The hint stage of
+``awl_stash`` moved ``M22`` to line 175. The one-hot selects of ``awl_tagpipe`` moved ``M01``
+(line 554 of ``awl_tagpipe_decide.sv``), ``M02`` (138 of ``awl_tagpipe_fwd.sv``), ``M04`` (57 of
+``awl_tagpipe_pick.sv``), ``M05`` (564 of ``awl_tagpipe.sv``) and ``M06`` (437 of
+``awl_tagpipe_decide.sv``). The shorter ingress paths moved ``M32`` to line 151 of
+``awl_ingress_entry.sv`` and ``M33`` to line 210 of ``awl_ingress_accept.sv``, which is again the
+``core_same`` assignment of the maintenance entries. ``python3 scripts/mutants.py run --rows M22``
+killed ``M22`` with ``stash_modes``. ``--rows M01 M02 M04 M05 M06`` killed ``M01``, ``M02``,
+``M04`` and ``M06`` with the tests they name and proved ``M05`` equivalent again on the changed
+sources. ``M32`` and ``M33`` were first run again in the ``make mutants`` of the last ``.ci/run``.
+
 Running
 =======
 
