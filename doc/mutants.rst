@@ -239,7 +239,8 @@ The timing changes of this release moved seven rows, with their text unchanged. 
 ``core_same`` assignment of the maintenance entries. ``python3 scripts/mutants.py run --rows M22``
 killed ``M22`` with ``stash_modes``. ``--rows M01 M02 M04 M05 M06`` killed ``M01``, ``M02``,
 ``M04`` and ``M06`` with the tests they name and proved ``M05`` equivalent again on the changed
-sources. ``M32`` and ``M33`` were first run again in the ``make mutants`` of the last ``.ci/run``.
+sources. In the ``make mutants`` of the last ``.ci/run``, ``M32`` was killed again by
+``p1_line_sleeper`` (seed 1, small) and ``M33`` survived its tests again, as its waiver expects.
 
 Running
 =======

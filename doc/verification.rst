@@ -1619,6 +1619,17 @@ These are the runs that this note records, oldest first:
   of the slice, a hint sent a second time and a hint lost at the port, each planted once in the
   held, open and 60% stalled phases of ``hint_staged``, failed the test in all six runs.
 
+- The last CI run (clean clone, empty HOME, ``JOBS=3`` on the 8-core machine beside two layouts),
+  on the RTL with the hint stage of ``awl_stash``, the one-hot selects of ``awl_tagpipe`` and the
+  shorter accept and issue paths of ``awl_ingress``, passed in 44 minutes and 122.5 CPU minutes:
+  244 passed and none failed, the mutants ran with ``M32`` and ``M33`` at their new lines
+  (3 equivalent, 25 killed, 2 waived), and the proofs passed. Its coverage step gave 98.8% of
+  lines and 98.7% of branches, with two waivers of ``awl_ingress_entry.sv`` and
+  ``awl_ingress_pick.sv`` still on the lines their code had left. With the waivers moved to the
+  new lines, ``make coverage`` on the data of the same run gave 98.9% of lines (2,297 of 2,322)
+  and 99.0% of branches (776 of 784). It was the first CI run of ``hint_staged``,
+  ``ingress_back_to_back`` and the model's hint queue at several delays.
+
 ``dv/tests/known_issues.txt`` lists no run.
 
 In a copy of ``quota_set_limit`` that put A in way-mask mode instead of quota mode, each of its
