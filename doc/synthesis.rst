@@ -751,9 +751,9 @@ at 256 sets on the RTL of this release (``make pnr-synth-awl_tagpipe``):
      - 727
      - 0
 
-``awl_tagpipe`` is laid out whole. Its one layout was stopped in global routing (see Unit
-layouts). ``awl_tagpipe_decide`` and
-``awl_tagpipe_keys`` have no clock, so they cannot be laid out alone.
+``awl_tagpipe`` is laid out whole. Its layouts have not finished detailed routing (see Unit
+layouts). ``awl_tagpipe_decide`` and ``awl_tagpipe_keys`` have no clock, so they cannot be laid
+out alone.
 
 Unit layouts
 ------------
@@ -849,16 +849,22 @@ setup margin.
 Detailed routing memory
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The detailed router's memory grows with the die area rather than with its threads. ``awl_stash``
-(75 um die) peaked at 5.4 GB and ``awl_part`` (98 um) at 8.4 GB, about 0.9 GB per 1,000 um2 of
-die. ``awl_data_bank`` (269 um) reached 6.3 GB at 10% of its first pass and 17.3 GB at 20% with
-one thread, the same as with two threads (6.4 and 17.5 GB), and ``awl_tagpipe`` (296 um) 11.0 GB at
-10% with two threads. On a 24 GB machine a die of more than about 150 um square does not finish
-detailed routing. The die of ``awl_data_bank`` is set by its RAM macros, which take 22,344 um2 of
-its 28,453 um2. At 60% utilization the macro placer found no tiling for them (MPL-0003), so it
-stays at 40%. The design area of ``awl_tagpipe`` alone is 25,881 um2, so no die
-that holds it can be routed on this machine, and its large sub-modules (``awl_tagpipe_decide`` and
-``awl_tagpipe_keys``) have no clock to lay out alone.
+The detailed router's memory grows with the die area. ``awl_stash`` (75 um die) peaked at 5.4 GB
+and ``awl_part`` (98 um) at 8.4 GB, about 0.9 GB per 1,000 um2 of die. ``awl_data_bank`` (269 um)
+reached 6.3 GB at 10% of its first pass and 17.3 GB at 20% with one thread (6.4 and 17.5 GB with
+two). A third run of it on the same RTL and settings again reached 6.3 GB at 10% with no
+violation, and was stopped at 8.1 GB to leave the memory to the ``awl_ingress`` layout.
+``awl_tagpipe`` (296 um) reached 11.0 GB at 10% with two threads on the earlier RTL, and 23.8 GB
+with four on the RTL of this release. In the OpenROAD source (``FlexDR::optimizationFlow`` in
+the public repository, read for this, not the build installed here), the first pass creates a
+worker for every tile of the die, runs them in four interleaved groups of up to 1,024 workers,
+and keeps every worker of a group, with its results, until the whole group has ended. That would
+make the peak follow the area of a quarter of the die, which fits the figures above; the memory
+held by one worker was not measured. Neither ``detailed_route`` nor the flow has a setting for the
+group size. On a 24 GB machine a die of more than about 150 um square does not finish detailed
+routing. The die of ``awl_data_bank`` is set by its RAM macros, which take 22,344 um2 of its
+28,453 um2. At 60% utilization the macro placer found no tiling for them (MPL-0003), so it stays
+at 40%. The design area of ``awl_tagpipe`` alone is 25,881 um2, more than a 150 um die holds.
 
 Timing repairs
 ~~~~~~~~~~~~~~
