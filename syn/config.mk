@@ -71,6 +71,9 @@ AWL_SETUP_MARGIN_awl_ingress = 30
 export SETUP_SLACK_MARGIN = $(or $(AWL_SETUP_MARGIN_$(AWL_TOP)),0)
 
 # FLOORPLAN AND PLACEMENT
+# Pin constraints of a unit laid out alone, sourced after the floorplan.
+AWL_IO_CONSTRAINTS_awl_tagpipe = $(AWL_ROOT)/syn/pins_awl_tagpipe.tcl
+export IO_CONSTRAINTS = $(AWL_IO_CONSTRAINTS_$(AWL_TOP))
 # awl_data_rsp has about one port per cell, so its die is sized for its pins.
 AWL_UTILIZATION_awl_data_rsp = 8
 # The line buffer RAMs of awl_data_fill (24) and awl_data_store (14) with their 7 um halos take
