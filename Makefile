@@ -131,16 +131,21 @@ synth:
 		| tee $(BUILD_DIR)/synth/summary.txt
 
 # The 256-set slice is past 40,000 cells, so each unit is laid out alone. A unit must still fit one
-# layout on a 24 GB machine, about 60,000 cells. A larger one stops after synthesis and is laid out
-# by its sub-modules, since AWL_TOP may name any module of the design. A cell count that cannot be
-# read also stops the layout. make pnr-synth-<module> runs only the synthesis and the size check.
-# awl_data is laid out by its sub-modules, one bank standing for the four.
-PNR_DATA_MODULES := awl_data_bank awl_data_fill awl_data_store awl_data_rsp
-PNR_UNITS ?= awl_cfg awl_axi awl_stash awl_part awl_tagpipe awl_mshr awl_ingress $(PNR_DATA_MODULES)
+# layout on a 24 GB machine, about 60,000 cells, and the memory of detailed routing grows with the
+# die, so a unit whose RAM macros make its die wider than about 150 um is laid out by its
+# sub-modules, with its macros apart from its logic. A layout past 60,000 cells stops after
+# synthesis, and so does one whose cell count cannot be read. make pnr-synth-<layout> runs only the
+# synthesis and the size check. A layout is named after its top module (syn/config.mk), and
+# data_ram is the RAM of one data bank alone. One bank stands for the four in awl_tagpipe and in
+# awl_data.
+PNR_TAGPIPE_MODULES := awl_tagpipe_core awl_tagpipe_bank
+PNR_DATA_MODULES := awl_data_bank data_ram awl_data_fill awl_data_store awl_data_rsp
+PNR_UNITS ?= awl_cfg awl_axi awl_stash awl_part $(PNR_TAGPIPE_MODULES) awl_mshr awl_ingress \
+	$(PNR_DATA_MODULES)
 PNR_CORES ?= $(shell nproc)
 PNR_MAX_CELLS := 60000
 PNR_ARGS = DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(BUILD_DIR)/pnr/$*) \
-	AWL_SETS=256 AWL_TOP=$*
+	AWL_SETS=256 AWL_LAYOUT=$*
 
 # No unit has been routed with more than four threads, and awl_mshr peaked at 17.8 GB with four, so
 # detailed routing takes at most four threads. A unit can set a lower cap.

@@ -1,5 +1,11 @@
 export PLATFORM = asap7
-AWL_TOP ?= awl_top
+
+# LAYOUT NAME
+# A layout is named after its top module, or after one of the RAM layouts
+# below, which take a RAM wrapper alone at the geometry its unit uses.
+AWL_LAYOUT ?= awl_top
+AWL_LAYOUT_TOP_data_ram = awl_ram_sp
+AWL_TOP := $(or $(AWL_LAYOUT_TOP_$(AWL_LAYOUT)),$(AWL_LAYOUT))
 export DESIGN_NAME = $(AWL_TOP)
 export DESIGN_NICKNAME = awl
 
@@ -19,7 +25,7 @@ export VERILOG_FILES := $(addprefix $(AWL_ROOT)/, \
 # as its parent would pass it at AWL_SETS.
 AWL_TOP_FILE := $(shell grep -lE '^module $(AWL_TOP)\b' $(VERILOG_FILES))
 ifneq ($(words $(AWL_TOP_FILE)),1)
-  $(error AWL_TOP $(AWL_TOP) is not a module of syn/awl_syn.f)
+  $(error layout $(AWL_LAYOUT): $(AWL_TOP) is not a module of syn/awl_syn.f)
 endif
 AWL_TOP_HAS_SETS := $(shell grep -cE '^\s*parameter int SETS\b' $(AWL_TOP_FILE))
 AWL_SET_W := $(shell awk 'BEGIN { print int(log($(AWL_SETS)) / log(2) + 0.5) }')
@@ -32,8 +38,13 @@ AWL_PARAMS_awl_tagpipe_wbuf = ROW_W $(AWL_TAG_ROW_W) ADDR_W $(AWL_TAG_ROW_AW)
 AWL_PARAMS_awl_tagpipe_decide = SET_W $(AWL_SET_W)
 AWL_PARAMS_awl_tagpipe_keys = SET_W $(AWL_SET_W)
 
+# Data bank RAM: the lines of the slice spread over 4 banks, each line eight
+# 64-bit words with 8 check bits each. Its read register is in awl_data_bank.
+AWL_DATA_RAM_DEPTH := $(shell echo $$(($(AWL_SETS) * 16 / 4)))
+AWL_PARAMS_data_ram = DEPTH $(AWL_DATA_RAM_DEPTH) WIDTH 576 OUTPUT_REG 0
+
 export VERILOG_TOP_PARAMS = $(if $(filter 1,$(AWL_TOP_HAS_SETS)),SETS $(AWL_SETS)) \
-	$(AWL_PARAMS_$(AWL_TOP))
+	$(AWL_PARAMS_$(AWL_LAYOUT))
 export SDC_FILE := $(AWL_ROOT)/syn/constraint.sdc
 
 # SYNTHESIS
@@ -50,7 +61,9 @@ export ADDITIONAL_LIBS = $(foreach macro,$(AWL_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 # the banks of awl_data_bank along one edge with gaps too narrow for any cell.
 # The 28 register files of awl_ingress are 6 x 17 um, so a 7 um halo would triple their area.
 AWL_MACRO_HALO_awl_ingress = 2 2
-export MACRO_PLACE_HALO = $(or $(AWL_MACRO_HALO_$(AWL_TOP)),7 7)
+# data_ram is its macros and a read mux, so its channels need no cells.
+AWL_MACRO_HALO_data_ram = 2 2
+export MACRO_PLACE_HALO = $(or $(AWL_MACRO_HALO_$(AWL_LAYOUT)),7 7)
 export GDS_ALLOW_EMPTY = fake.*
 
 # CORNERS
@@ -66,14 +79,14 @@ export HOLD_SLACK_MARGIN = 20
 # after routing. awl_tagpipe had +1.2 ps after the repair of global routing, and awl_ingress
 # -84 ps before its first repair.
 AWL_SETUP_MARGIN_awl_stash = 50
-AWL_SETUP_MARGIN_awl_tagpipe = 30
+AWL_SETUP_MARGIN_awl_tagpipe_core = 30
 AWL_SETUP_MARGIN_awl_ingress = 30
-export SETUP_SLACK_MARGIN = $(or $(AWL_SETUP_MARGIN_$(AWL_TOP)),0)
+export SETUP_SLACK_MARGIN = $(or $(AWL_SETUP_MARGIN_$(AWL_LAYOUT)),0)
 
 # FLOORPLAN AND PLACEMENT
 # Pin constraints of a unit laid out alone, sourced after the floorplan.
-AWL_IO_CONSTRAINTS_awl_tagpipe = $(AWL_ROOT)/syn/pins_awl_tagpipe.tcl
-export IO_CONSTRAINTS = $(AWL_IO_CONSTRAINTS_$(AWL_TOP))
+AWL_IO_CONSTRAINTS_awl_tagpipe_core = $(AWL_ROOT)/syn/pins_awl_tagpipe_core.tcl
+export IO_CONSTRAINTS = $(AWL_IO_CONSTRAINTS_$(AWL_LAYOUT))
 # awl_data_rsp has about one port per cell, so its die is sized for its pins.
 AWL_UTILIZATION_awl_data_rsp = 8
 # The line buffer RAMs of awl_data_fill (24) and awl_data_store (14) with their 7 um halos take
@@ -93,6 +106,9 @@ AWL_UTILIZATION_awl_mshr = 30
 # awl_mshr.
 AWL_UTILIZATION_awl_part = 30
 AWL_UTILIZATION_awl_tagpipe = 30
-export CORE_UTILIZATION = $(or $(AWL_UTILIZATION_$(AWL_TOP)),40)
+# The macros of data_ram take nearly all of its area, and its die is kept small for detailed
+# routing.
+AWL_UTILIZATION_data_ram = 60
+export CORE_UTILIZATION = $(or $(AWL_UTILIZATION_$(AWL_LAYOUT)),40)
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.55

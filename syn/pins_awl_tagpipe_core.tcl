@@ -1,4 +1,4 @@
-# Pin placement of awl_tagpipe laid out alone (make pnr-awl_tagpipe).
+# Pin placement of awl_tagpipe_core laid out alone (make pnr-awl_tagpipe_core).
 # The late free and sealed vectors of the trackers and write-back entries decide in P4 whether
 # the commit is a replay, and that decision reaches the commit output in the same cycle. Their
 # ports and the commit output are kept on one edge, where in the slice they face awl_mshr.
