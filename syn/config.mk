@@ -27,7 +27,7 @@ AWL_TOP_FILE := $(shell grep -lE '^module $(AWL_TOP)\b' $(VERILOG_FILES))
 ifneq ($(words $(AWL_TOP_FILE)),1)
   $(error layout $(AWL_LAYOUT): $(AWL_TOP) is not a module of syn/awl_syn.f)
 endif
-AWL_TOP_HAS_SETS := $(shell grep -cE '^\s*parameter int SETS\b' $(AWL_TOP_FILE))
+AWL_TOP_HAS_SETS := $(shell grep -cE '^\s*parameter\s+int\s+SETS\b' $(AWL_TOP_FILE))
 AWL_SET_W := $(shell awk 'BEGIN { print int(log($(AWL_SETS)) / log(2) + 0.5) }')
 
 # Tag pipeline widths: a 42-bit line address less the set index, plus 11
