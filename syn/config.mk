@@ -76,8 +76,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export HOLD_SLACK_MARGIN = 20
 # Setup is repaired with a margin where detailed routing took more than the repairs had left.
 # Before its hint stage, awl_stash went from +0.55 ps after global routing to negative slack at WC
-# after routing. awl_tagpipe had +1.2 ps after the repair of global routing, and awl_ingress
-# -84 ps before its first repair.
+# after routing. The pipeline logic of the tag pipeline had +1.2 ps after the repair of global
+# routing, and awl_ingress -84 ps before its first repair.
 AWL_SETUP_MARGIN_awl_stash = 50
 AWL_SETUP_MARGIN_awl_tagpipe_core = 30
 AWL_SETUP_MARGIN_awl_ingress = 30
@@ -101,11 +101,14 @@ AWL_UTILIZATION_awl_ingress = 50
 # At 40% the router left awl_mshr with 3,141 violations after three passes, so its die is sized
 # at 30% to give the router more room.
 AWL_UTILIZATION_awl_mshr = 30
-# At 40% awl_part left 3,199 violations at 80% of its second detailed routing pass, and
-# awl_tagpipe spent 1.5 hours in overflow iterations of global routing, so both get the die of
-# awl_mshr.
+# At 40% awl_part left 3,199 violations at 80% of its second detailed routing pass, so it gets
+# the die of awl_mshr.
 AWL_UTILIZATION_awl_part = 30
-AWL_UTILIZATION_awl_tagpipe = 30
+# awl_tagpipe_core has about 4,400 ports, most of them the rows of the four tag banks, so its die
+# is sized for its pins, which are placed one track apart.
+AWL_UTILIZATION_awl_tagpipe_core = 30
+AWL_PLACE_PINS_ARGS_awl_tagpipe_core = -min_distance 1 -min_distance_in_tracks
+export PLACE_PINS_ARGS = $(AWL_PLACE_PINS_ARGS_$(AWL_LAYOUT))
 # The macros of data_ram take nearly all of its area, and its die is kept small for detailed
 # routing.
 AWL_UTILIZATION_data_ram = 60
