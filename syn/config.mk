@@ -109,9 +109,15 @@ AWL_UTILIZATION_awl_part = 30
 AWL_UTILIZATION_awl_tagpipe_core = 30
 AWL_PLACE_PINS_ARGS_awl_tagpipe_core = -min_distance 1 -min_distance_in_tracks
 export PLACE_PINS_ARGS = $(AWL_PLACE_PINS_ARGS_$(AWL_LAYOUT))
-# The macros of data_ram take nearly all of its area, and its die is kept small for detailed
-# routing.
-AWL_UTILIZATION_data_ram = 60
-export CORE_UTILIZATION = $(or $(AWL_UTILIZATION_$(AWL_LAYOUT)),40)
+# The macros of data_ram take nearly all of its area. They are placed by hand around two
+# channels, because the macro placer packed them so closely that a buffer inserted over a macro
+# after global routing found no site (DPL-0036), and its die is kept small for detailed routing.
+AWL_DIE_AREA_data_ram = 0 0 192 226
+AWL_CORE_AREA_data_ram = 1.026 1.08 190.974 224.91
+AWL_MACRO_PLACEMENT_data_ram = $(AWL_ROOT)/syn/macros_data_ram.tcl
+export DIE_AREA = $(AWL_DIE_AREA_$(AWL_LAYOUT))
+export CORE_AREA = $(AWL_CORE_AREA_$(AWL_LAYOUT))
+export MACRO_PLACEMENT_TCL = $(AWL_MACRO_PLACEMENT_$(AWL_LAYOUT))
+export CORE_UTILIZATION = $(if $(DIE_AREA),,$(or $(AWL_UTILIZATION_$(AWL_LAYOUT)),40))
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.55
