@@ -108,6 +108,10 @@ AWL_UTILIZATION_awl_part = 30
 # is sized for its pins, which are placed one track apart.
 AWL_UTILIZATION_awl_tagpipe_core = 30
 AWL_PLACE_PINS_ARGS_awl_tagpipe_core = -min_distance 1 -min_distance_in_tracks
+# awl_data_bank has about 3,600 ports, most of them the write and read rows of its RAM, which did
+# not fit on a die at 40% with pins two tracks apart (PPL-0024).
+AWL_UTILIZATION_awl_data_bank = 35
+AWL_PLACE_PINS_ARGS_awl_data_bank = -min_distance 1 -min_distance_in_tracks
 export PLACE_PINS_ARGS = $(AWL_PLACE_PINS_ARGS_$(AWL_LAYOUT))
 # The macros of data_ram take nearly all of its area. They are placed by hand around two
 # channels, because the macro placer packed them so closely that a buffer inserted over a macro
