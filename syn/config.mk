@@ -86,6 +86,8 @@ export SETUP_SLACK_MARGIN = $(or $(AWL_SETUP_MARGIN_$(AWL_LAYOUT)),0)
 # FLOORPLAN AND PLACEMENT
 # Pin constraints of a unit laid out alone, sourced after the floorplan.
 AWL_IO_CONSTRAINTS_awl_tagpipe_core = $(AWL_ROOT)/syn/pins_awl_tagpipe_core.tcl
+AWL_IO_CONSTRAINTS_awl_tagpipe_bank = $(AWL_ROOT)/syn/pins_top_edge.tcl
+AWL_IO_CONSTRAINTS_data_ram = $(AWL_ROOT)/syn/pins_top_edge.tcl
 export IO_CONSTRAINTS = $(AWL_IO_CONSTRAINTS_$(AWL_LAYOUT))
 # awl_data_rsp has about one port per cell, so its die is sized for its pins.
 AWL_UTILIZATION_awl_data_rsp = 8
@@ -116,9 +118,16 @@ export PLACE_PINS_ARGS = $(AWL_PLACE_PINS_ARGS_$(AWL_LAYOUT))
 # The macros of data_ram take nearly all of its area. They are placed by hand around two
 # channels, because the macro placer packed them so closely that a buffer inserted over a macro
 # after global routing found no site (DPL-0036), and its die is kept small for detailed routing.
+# The three macros of awl_tagpipe_bank are placed by hand too. Both have their pins one track
+# apart, on the top edge.
 AWL_DIE_AREA_data_ram = 0 0 192 226
 AWL_CORE_AREA_data_ram = 1.026 1.08 190.974 224.91
 AWL_MACRO_PLACEMENT_data_ram = $(AWL_ROOT)/syn/macros_data_ram.tcl
+AWL_PLACE_PINS_ARGS_data_ram = -min_distance 1 -min_distance_in_tracks
+AWL_DIE_AREA_awl_tagpipe_bank = 0 0 120 120
+AWL_CORE_AREA_awl_tagpipe_bank = 1.026 1.08 118.974 118.8
+AWL_MACRO_PLACEMENT_awl_tagpipe_bank = $(AWL_ROOT)/syn/macros_awl_tagpipe_bank.tcl
+AWL_PLACE_PINS_ARGS_awl_tagpipe_bank = -min_distance 1 -min_distance_in_tracks
 export DIE_AREA = $(AWL_DIE_AREA_$(AWL_LAYOUT))
 export CORE_AREA = $(AWL_CORE_AREA_$(AWL_LAYOUT))
 export MACRO_PLACEMENT_TCL = $(AWL_MACRO_PLACEMENT_$(AWL_LAYOUT))
